@@ -1,0 +1,377 @@
+Interface
+=========
+
+The block has one clock and five interfaces: AXI4-Stream in and out, an AXI4 master for system memory, an
+AXI4-Lite slave for the host, and an interrupt. Every signal is synchronous to the rising edge of ``clk``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, 360 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low, released through the reset synchronizer
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1
+     - input stream handshake
+   * - ``s_axis_tdata``
+     - in
+     - 128
+     - eight 16-bit containers
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - last beat of a line
+   * - ``s_axis_tuser``
+     - in
+     - 1
+     - first beat of a frame
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1
+     - output stream handshake
+   * - ``m_axis_tdata``
+     - out
+     - 128
+     - eight 16-bit containers
+   * - ``m_axis_tlast``, ``m_axis_tuser``
+     - out
+     - 1
+     - last beat of a line, first beat of a frame
+   * - ``m_axi_aw*``
+     - out
+     - ``awid`` 4, ``awaddr`` 32, ``awlen`` 8, ``awsize`` 3, ``awburst`` 2, ``awvalid``; ``awready`` in
+     - write address channel
+   * - ``m_axi_w*``
+     - out
+     - ``wdata`` 128, ``wstrb`` 16, ``wlast``, ``wvalid``; ``wready`` in
+     - write data channel
+   * - ``m_axi_b*``
+     - in
+     - ``bid`` 4, ``bresp`` 2, ``bvalid``; ``bready`` out
+     - write response channel
+   * - ``m_axi_ar*``
+     - out
+     - ``arid`` 4, ``araddr`` 32, ``arlen`` 8, ``arsize`` 3, ``arburst`` 2, ``arvalid``; ``arready`` in
+     - read address channel
+   * - ``m_axi_r*``
+     - in
+     - ``rid`` 4, ``rdata`` 128, ``rresp`` 2, ``rlast``, ``rvalid``; ``rready`` out
+     - read data channel
+   * - ``s_axil_aw*``
+     - in
+     - ``awaddr`` 20, ``awprot`` 3, ``awvalid``; ``awready`` out
+     - host write address
+   * - ``s_axil_w*``
+     - in
+     - ``wdata`` 32, ``wstrb`` 4, ``wvalid``; ``wready`` out
+     - host write data
+   * - ``s_axil_b*``
+     - out
+     - ``bresp`` 2, ``bvalid``; ``bready`` in
+     - host write response
+   * - ``s_axil_ar*``
+     - in
+     - ``araddr`` 20, ``arprot`` 3, ``arvalid``; ``arready`` out
+     - host read address
+   * - ``s_axil_r*``
+     - out
+     - ``rdata`` 32, ``rresp`` 2, ``rvalid``; ``rready`` in
+     - host read data
+   * - ``irq``
+     - out
+     - 1
+     - OR of the enabled bits of ``IRQ_STATUS``, registered
+
+The DMA engine is not part of this release, so the AXI4 master is held idle: ``awvalid``, ``wvalid`` and
+``arvalid`` are low, and ``bready`` and ``rready`` are high.
+
+Streams
+-------
+
+Both streams follow AXI4-Stream: ``tvalid`` never falls and ``tdata``, ``tlast`` and ``tuser`` never change
+while a beat is offered and not accepted. ``s_axis_tready`` is low while the core is in reset (``rst_n`` or the
+core soft reset) and while the 64-beat input FIFO is full. The output register that drives ``m_axis`` is reset
+by ``rst_n`` only. A core soft reset empties the output FIFO behind it but never withdraws a beat already
+offered on ``m_axis``, which is held until accepted. The beat formats are in the reference manual, section
+Stream access.
+
+Host slave
+----------
+
+The slave takes one write (address and data, in either order or together) and one read at a time, and answers
+each with ``OKAY`` or ``SLVERR``. ``wstrb`` is honoured on registers, and a register write with ``wstrb`` not all
+ones writes only the enabled bytes. A read and a write may be outstanding together, and the order in which they
+take effect is free. An access to an unmapped address returns ``SLVERR`` and has no effect, as does a write to a
+read-only register.
+
+.. list-table:: Address map
+   :header-rows: 1
+
+   * - Byte address
+     - Size
+     - Contents
+   * - 0x00000 to 0x00fff
+     - 4 KB
+     - control registers
+   * - 0x10000 to 0x17fff
+     - 32 KB
+     - instruction memory, while the core is halted
+   * - 0x20000 to 0x3ffff
+     - 128 KB
+     - data memory (not part of this release: ``SLVERR``)
+   * - 0x40000 to 0x40fff
+     - 4 KB
+     - test-and-set alias of the synchronisation window (not part of this release: ``SLVERR``)
+   * - 0x41000 to 0x41fff
+     - 4 KB
+     - fetch-and-add alias of the synchronisation window (not part of this release: ``SLVERR``)
+   * - 0x50000 to 0x507ff
+     - 2 KB
+     - gamma shadow bank (not part of this release: ``SLVERR``)
+
+Instruction memory window
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bundle ``n`` occupies bytes ``16n`` to ``16n + 15``, word 0 holding bundle bits [31:0]. Writes to words 0, 1 and
+2 of a bundle are staged, and a write to word 3 writes the whole bundle from the three staged words and its own
+data, so software writes words 0 to 3 in order. A read returns the word from the memory. Any access while the
+core is not halted, or during a core soft reset, returns ``SLVERR``, has no effect, and sets
+``ERROR_STATUS.IMEM_ACCESS``.
+
+Control registers
+-----------------
+
+Offsets are byte offsets in the control page. Unlisted offsets below 0x1000 are unmapped. ``RW`` registers read
+back what was written, ``RO`` registers ignore writes and answer ``SLVERR``, ``W1C`` bits clear where a one is
+written, and ``W1S`` bits act once and read as 0. The column Core says whether ``csrw`` may write the register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Core
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - no
+     - 0xfbd00100
+     - block identification and version
+   * - 0x004
+     - ``PARAMS``
+     - RO
+     - no
+     - build
+     - [7:0] ``LANES``, [11:8] ``WIN_ROWS``, [31:16] ``MAX_LINE / 16``
+   * - 0x008
+     - ``CTRL``
+     - RW, W1S
+     - no
+     - 0
+     - [0] ``RUN`` (W1S), [1] ``HALT`` (W1S), [2] ``CORE_RESET`` (RW), [3] ``DMA_RESET`` (RW)
+   * - 0x00c
+     - ``STATUS``
+     - RO
+     - no
+     - 0x2
+     - [0] running, [1] halted, [2] core reset in progress, [3] DMA reset in progress, [4] waiting in
+       ``wfl`` or ``wff``, [5] ``CAUSE`` is not zero
+   * - 0x010
+     - ``START_PC``
+     - RW
+     - no
+     - 0
+     - [10:0] first bundle of a run
+   * - 0x014
+     - ``PC``
+     - RO
+     - no
+     - 0
+     - [10:0] last bundle that issued
+   * - 0x018
+     - ``CAUSE``
+     - RO
+     - no
+     - 0
+     - [3:0] first program error since the last run command
+   * - 0x01c
+     - ``ERROR_PC``
+     - RO
+     - no
+     - 0
+     - [10:0] faulting bundle of that error
+   * - 0x020
+     - ``CYCLE_LO``
+     - RO
+     - no
+     - 0
+     - free-running cycle counter, bits [31:0]; a host read latches bits [63:32] for ``CYCLE_HI``
+   * - 0x024
+     - ``CYCLE_HI``
+     - RO
+     - no
+     - 0
+     - bits [63:32] latched by the last host read of ``CYCLE_LO`` (the core reads the live value)
+   * - 0x028
+     - ``LINE_CYCLES``
+     - RO
+     - no
+     - 0
+     - cycle count of the last line, see the reference manual, section Stream access
+   * - 0x02c
+     - ``IRQ_STATUS``
+     - W1C
+     - no
+     - 0
+     - [0] halted, [1] program error, [2] stream error, [3] instruction memory access error, [4] DMA done,
+       [5] DMA error, [6] line started, [7] gamma swap done
+   * - 0x030
+     - ``IRQ_ENABLE``
+     - RW
+     - no
+     - 0
+     - one enable per ``IRQ_STATUS`` bit
+   * - 0x034
+     - ``ERROR_STATUS``
+     - W1C
+     - no
+     - 0
+     - [0] short input line, [1] long input line, [2] instruction memory access while running, [3] DMA error
+       response
+   * - 0x038
+     - ``SCRATCH``
+     - RW
+     - yes
+     - 0
+     - software use
+   * - 0x040
+     - ``IN_FORMAT``
+     - RW
+     - no
+     - 1
+     - [2:0] components per input pixel, 1 to 4 (0 and 5 to 7 behave as 1)
+   * - 0x044
+     - ``LINE_WIDTH``
+     - RW
+     - no
+     - ``MAX_LINE``
+     - [13:0] pixels per input line, ``LANES`` to ``MAX_LINE``
+   * - 0x048
+     - ``WFL_THRESHOLD``
+     - RW
+     - yes
+     - 0
+     - [6:0] beats for the ``wfl`` release
+   * - 0x04c
+     - ``OUT_WIDTH``
+     - RW
+     - yes
+     - ``MAX_LINE``
+     - [15:0] 16-bit containers per output line
+   * - 0x050
+     - ``MOD_BASE``
+     - RW
+     - yes
+     - 0
+     - [16:0] byte address of the modulo region
+   * - 0x054
+     - ``MOD_SIZE``
+     - RW
+     - yes
+     - 0
+     - [17:0] bytes in the modulo region
+   * - 0x058
+     - ``STREAM_STATUS``
+     - RO
+     - no
+     - 0
+     - [6:0] input FIFO beats, [12:8] output FIFO beats
+   * - 0x400 + 32 s
+     - ``COEF[s]`` word 0
+     - RW
+     - yes
+     - 0
+     - [11:0] ``c0``, [27:16] ``c1``
+   * - 0x404 + 32 s
+     - ``COEF[s]`` word 1
+     - RW
+     - yes
+     - 0
+     - [11:0] ``c2``, [27:16] ``c3``
+   * - 0x408 + 32 s
+     - ``COEF[s]`` word 2
+     - RW
+     - yes
+     - 0
+     - [11:0] ``c4``, [20:16] ``shift``
+   * - 0x40c + 32 s
+     - ``COEF[s]`` word 3
+     - RW
+     - yes
+     - 0
+     - [31:0] ``bias``
+   * - 0x410 + 32 s
+     - ``COEF[s]`` word 4
+     - RW
+     - yes
+     - 0
+     - [15:0] ``sat_lo``, [31:16] ``sat_hi``
+
+Coefficient set ``s`` runs from 0 to 15. Words 5 to 7 of each set read as 0 and ignore writes. The DMA
+registers (0x080 to 0x094), the gamma registers (0x0c0 to 0x0d4), the chroma filter registers (0x0e0, 0x0e4)
+and the host fetch-and-add addend (0x0f0) are reserved for units that are not part of this release and are
+unmapped.
+
+Meeting requests
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - host and core write one register in one cycle
+     - the core's value is kept
+   * - host writes ``IRQ_STATUS`` (W1C) in the cycle a bit is set by an event
+     - the bit is set
+   * - host writes ``CTRL.RUN`` while the core runs or is in reset
+     - ignored
+   * - host writes ``CTRL.RUN`` and ``CTRL.HALT`` together
+     - halt wins, the core stays halted
+   * - two slots write one vector register in one cycle
+     - ``WRITE_CONFLICT``, see the reference manual
+   * - ``adv`` inside its minimum interval
+     - ``ADV_INTERVAL``, the advance has no effect
+   * - ``pop`` with no assembled vector, ``push`` with the output FIFO full
+     - the core stalls until the vector or the space is there
+   * - host read of ``CYCLE_LO`` and ``CYCLE_HI``
+     - ``CYCLE_HI`` is the value latched by the last ``CYCLE_LO`` read
+   * - host access to instruction memory while the core is not halted
+     - ``SLVERR``, no effect, ``ERROR_STATUS.IMEM_ACCESS`` set
+
+Resets
+------
+
+``rst_n`` resets every control register, both FIFOs, the output register, the core and the host interface. The
+core soft reset (``CTRL.CORE_RESET`` held at 1) resets the sequencer, the three slots, the window, both stream
+FIFOs and the stream units' line state, but not the control registers, the host interface or the output
+register. While it is held, ``s_axis_tready`` is low, the core is halted and a run command is ignored. When it is
+released, ``STATUS.CORE_RESET`` clears once nothing of the core remains in the data memory (always at once in
+this release) and the core accepts a run command in the next cycle. The DMA soft reset bit is stored but has no
+other effect in this release.
