@@ -1,0 +1,48 @@
+BUILD ?= build/make
+JOBS ?= 4
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+
+TOP := fbd_top
+DESIGN_LIST := rtl/fbd_top.f
+CHECKER_LIST := dv/sva/checkers.f
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+# shipped builds, one parameter set each
+LINT_CONFIGS ?= \
+	LANES=32,WIN_ROWS=5,MAX_LINE=4096 \
+	LANES=16,WIN_ROWS=3,MAX_LINE=2048 \
+	LANES=32,WIN_ROWS=7,MAX_LINE=8192
+
+comma := ,
+config_params = $(addprefix -G,$(subst $(comma), ,$(1)))
+
+.PHONY: all lint elab test model clean
+
+all: lint elab test
+
+lint:
+	$(foreach config,$(LINT_CONFIGS),\
+		@echo "lint $(config)"$(newline)\
+		$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(call config_params,$(config)) \
+			$(LINT_WAIVERS) -f $(DESIGN_LIST) -f $(CHECKER_LIST)$(newline)\
+		$(SLANG) -q -Werror --top $(TOP) $(call config_params,$(config)) \
+			-f $(DESIGN_LIST) -f $(CHECKER_LIST)$(newline))
+
+test:
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)
+
+model:
+	@echo "model: the protocol models are not built yet" >&2
+	@exit 1
+
+clean:
+	rm -rf $(BUILD)
+
+define newline
+
+
+endef
+
+include tools/synthesis.mk

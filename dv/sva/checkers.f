@@ -1,0 +1,1 @@
+dv/sva/fbd_fifo_checker.sv
