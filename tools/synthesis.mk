@@ -1,0 +1,11 @@
+GATESYN ?= gatesyn
+MACRO_STUBS := syn/asap7_macro_stubs.sv
+
+# The clock gate is a black box because its synthesis view is a library cell,
+# and the macro stubs are read as trusted files that only declare ports.
+elab:
+	$(foreach config,$(LINT_CONFIGS),\
+		@echo "elab $(config)"$(newline)\
+		$(GATESYN) --no-guess lint --top $(TOP) $(call config_params,$(config)) \
+			--rules chip --no-latches --blackbox fbd_clock_gate \
+			--ours $(MACRO_STUBS) -f $(DESIGN_LIST)$(newline))
