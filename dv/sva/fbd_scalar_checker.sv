@@ -1,0 +1,129 @@
+module fbd_scalar_checker
+  import fbd_pkg::*;
+  import fbd_scalar_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic     scalar_core_stall,
+    input logic     fetch_scalar_valid_e,
+    input logic     scalar_fetch_stop,
+    input logic     scalar_fetch_start,
+    input logic     scalar_host_halted,
+    input logic     scalar_host_error,
+    input logic     scalar_host_halt_event,
+    input logic     scalar_host_csr_write,
+    input logic     scalar_vector_issue_e,
+    input logic     scalar_stream_in_pop_e,
+    input logic     stream_in_scalar_pop_ready,
+    input logic     scalar_stream_out_push_e,
+    input logic     stream_out_scalar_push_ready,
+    input logic     scalar_window_adv_e,
+    input logic     window_scalar_adv_ready,
+    input logic     scalar_dmem_req_valid,
+    input mem_req_t scalar_dmem_req,
+    input logic     dmem_scalar_req_ready,
+
+    input logic                       scalar_trace_issue,
+    input logic                       scalar_trace_srf_write_a,
+    input logic [SREG_INDEX_BITS-1:0] scalar_trace_srf_index_a,
+    input logic                       scalar_trace_srf_write_b,
+    input logic [SREG_INDEX_BITS-1:0] scalar_trace_srf_index_b,
+    input logic                       scalar_trace_error,
+
+    input logic                       pop_go_e,
+    input logic                       load_write_l,
+    input logic                       access_issue_e,
+    input logic                       port_advance,
+    input logic [PORT_COUNT_BITS-1:0] port_count
+);
+
+  // issue and stall
+  assert property (@(posedge clk) disable iff (!rst_n) !(scalar_trace_issue && scalar_core_stall));
+  assert property (@(posedge clk) disable iff (!rst_n) scalar_core_stall |-> fetch_scalar_valid_e);
+  assert property (@(posedge clk) disable iff (!rst_n) scalar_host_halted |-> !scalar_trace_issue);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (scalar_vector_issue_e || scalar_host_csr_write || scalar_trace_srf_write_a)
+      |-> scalar_trace_issue);
+
+  // one write per port and cycle
+  assert property (@(posedge clk) disable iff (!rst_n) !(pop_go_e && load_write_l));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scalar_trace_srf_write_a && scalar_trace_srf_write_b
+      |-> scalar_trace_srf_index_a != scalar_trace_srf_index_b);
+
+  // port counter
+  assert property (@(posedge clk) disable iff (!rst_n) access_issue_e |-> port_count == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_count != '0 && port_advance |=> port_count == $past(
+      port_count
+  ) - PORT_COUNT_BITS'(1));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_count != '0 && !port_advance |=> port_count == $past(
+      port_count
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_count == '0 && !access_issue_e |=> port_count == '0);
+
+  // request held until accepted or until its latency ends
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scalar_dmem_req_valid && !dmem_scalar_req_ready
+      && !(port_count == PORT_COUNT_BITS'(1) && port_advance)
+      |=> scalar_dmem_req_valid && $stable(
+      scalar_dmem_req
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) scalar_dmem_req_valid |-> port_count != '0);
+
+  // errors stop fetch and end the run
+  assert property (@(posedge clk) disable iff (!rst_n) scalar_trace_error |=> scalar_fetch_stop);
+  assert property (@(posedge clk) disable iff (!rst_n) scalar_trace_error |=> !scalar_trace_issue);
+  assert property (@(posedge clk) disable iff (!rst_n) scalar_host_error |=> !scalar_host_error);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scalar_host_halt_event |-> scalar_host_halted);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scalar_host_halt_event |=> !scalar_host_halt_event);
+  assert property (@(posedge clk) disable iff (!rst_n) scalar_fetch_start |-> !scalar_fetch_stop);
+
+  // stream and window handshakes
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scalar_stream_in_pop_e |-> stream_in_scalar_pop_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scalar_stream_out_push_e |-> stream_out_scalar_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scalar_window_adv_e |-> window_scalar_adv_ready);
+
+endmodule
+
+bind fbd_scalar fbd_scalar_checker u_scalar_checker (
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .scalar_core_stall           (scalar_core_stall),
+    .fetch_scalar_valid_e        (fetch_scalar_valid_e),
+    .scalar_fetch_stop           (scalar_fetch_stop),
+    .scalar_fetch_start          (scalar_fetch_start),
+    .scalar_host_halted          (scalar_host_halted),
+    .scalar_host_error           (scalar_host_error),
+    .scalar_host_halt_event      (scalar_host_halt_event),
+    .scalar_host_csr_write       (scalar_host_csr_write),
+    .scalar_vector_issue_e       (scalar_vector_issue_e),
+    .scalar_stream_in_pop_e      (scalar_stream_in_pop_e),
+    .stream_in_scalar_pop_ready  (stream_in_scalar_pop_ready),
+    .scalar_stream_out_push_e    (scalar_stream_out_push_e),
+    .stream_out_scalar_push_ready(stream_out_scalar_push_ready),
+    .scalar_window_adv_e         (scalar_window_adv_e),
+    .window_scalar_adv_ready     (window_scalar_adv_ready),
+    .scalar_dmem_req_valid       (scalar_dmem_req_valid),
+    .scalar_dmem_req             (scalar_dmem_req),
+    .dmem_scalar_req_ready       (dmem_scalar_req_ready),
+    .scalar_trace_issue          (scalar_trace_issue),
+    .scalar_trace_srf_write_a    (scalar_trace_srf_write_a),
+    .scalar_trace_srf_index_a    (scalar_trace_srf_index_a),
+    .scalar_trace_srf_write_b    (scalar_trace_srf_write_b),
+    .scalar_trace_srf_index_b    (scalar_trace_srf_index_b),
+    .scalar_trace_error          (scalar_trace_error),
+    .pop_go_e                    (pop_go_e),
+    .load_write_l                (load_write_l),
+    .access_issue_e              (access_issue_e),
+    .port_advance                (port_advance),
+    .port_count                  (port_count)
+);

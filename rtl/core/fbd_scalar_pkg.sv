@@ -1,0 +1,75 @@
+package fbd_scalar_pkg;
+
+  import fbd_pkg::*;
+
+  localparam int unsigned PORT_COUNT_BITS = $clog2(L_AT + 1);
+
+  typedef enum logic [3:0] {
+    ALU_ADD,
+    ALU_SUB,
+    ALU_AND,
+    ALU_OR,
+    ALU_XOR,
+    ALU_SLL,
+    ALU_SRL,
+    ALU_SRA,
+    ALU_SLT,
+    ALU_SLTU,
+    ALU_MIN,
+    ALU_MAX,
+    ALU_PASS
+  } alu_function_e;
+
+  typedef enum logic [1:0] {
+    OPERAND_RB,
+    OPERAND_SEXT,
+    OPERAND_ZEXT,
+    OPERAND_UPPER
+  } alu_operand_e;
+
+  typedef enum logic [2:0] {
+    BRANCH_EQ,
+    BRANCH_NE,
+    BRANCH_LT,
+    BRANCH_GE,
+    BRANCH_LTU,
+    BRANCH_GEU,
+    BRANCH_ALWAYS
+  } branch_condition_e;
+
+  typedef struct packed {
+    logic illegal;
+    logic alu;
+    alu_function_e alu_function;
+    alu_operand_e alu_operand;
+    logic csrr;
+    logic csrw;
+    logic branch;
+    branch_condition_e branch_condition;
+    logic loop;
+    logic loop_register;
+    logic halt;
+    logic wfl;
+    logic wff;
+    logic pop;
+    logic push;
+    logic adv;
+    logic mem;
+    mem_op_e mem_op;
+    logic mem_vector;
+    logic mem_sync;
+    logic mem_load;
+    logic mem_offset;
+    logic mem_update;
+    logic mem_modulo;
+    logic [PORT_COUNT_BITS-1:0] mem_latency;
+  } scalar_decode_t;
+
+  typedef struct packed {
+    logic illegal;
+    logic active;
+    logic write;
+    logic write_late;
+  } vector_decode_t;
+
+endpackage
