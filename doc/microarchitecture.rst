@@ -153,6 +153,15 @@ Only the signals between units are listed. Every unit also has ``clk`` and its r
      - 1, 128
      - read data, one cycle after the read
 
+Fetch presents the start PC in the cycle after ``scalar_fetch_start``, so the first bundle reaches E two cycles
+later. A start takes effect over a stop in the same cycle, and both act whatever the stall. A redirect or a loop
+push takes effect only in a cycle in which fetch advances. ``fetch_scalar_loop_fault_e`` does not depend on the
+stall, and ``scalar_fetch_loop_push_e`` must not depend on it. A bundle at 2048 or above reaches E as an all-zero
+bundle with the range fault set, and every later sequential address stays flagged. Host accesses while fetch
+runs are ignored. The loop buffer is indexed by the low six PC bits and tagged with the innermost body's start
+and end, and a new capture, which clears every valid bit, starts when an innermost body of at most 64 bundles
+differs from the captured one.
+
 ``fbd_scalar``
 ~~~~~~~~~~~~~~
 

@@ -196,17 +196,23 @@ issues. That instruction is the faulting instruction, its bundle is the faulting
 the vector slot's, so the scalar slot's write is kept over the vector slot's and the vector slot's over the pixel
 slot's. A load with post-increment writes its address register through port A and its data through port B, and
 these two never conflict with each other even when they name one register, because they happen in different
-cycles.
+cycles. For the check, a pending load's write is placed in the cycle in which its counter would end if the core
+stalled no further, so a conflict is raised for every real collision, and also where a later port stall would
+have separated the two writes.
 
 Errors
 ~~~~~~
 
 A program error makes the faulting instruction take no effect at all (no register or memory write, no
-request, no stream or window operation). The other instructions of the faulting bundle complete. No later bundle
+request, no stream or window operation). The other instructions of the faulting bundle complete, except those
+that fail a check of their own. A bundle stalls on its scalar instruction before any check, and its errors are
+checked in the cycle in which it issues (a misaligned ``lw`` first waits for the port). No later bundle
 issues: the bundles already fetched are discarded, instructions issued earlier finish their writes, and the core
 halts with the cause in ``CAUSE`` and the faulting bundle's PC in ``ERROR_PC``. Only the first error of a run is
-recorded. A bound violation is detected when the access's latency ends without a response. Its faulting bundle
-is the one holding the access, and its PC is recorded.
+recorded. A bound violation is raised in the last cycle of the access's latency when no response has arrived.
+The bundle in issue in that cycle does not issue, no later bundle issues, and the PC recorded is that of the
+bundle holding the access. A bundle at an address past the end of instruction memory is not decoded and raises
+``FETCH_RANGE`` alone, with ``ERROR_PC`` holding the address modulo 2048.
 
 .. list-table:: Error causes
    :header-rows: 1
@@ -226,7 +232,7 @@ is the one holding the access, and its PC is recorded.
      - ``loop`` or ``loopr`` with a non-zero count when three loops are active
    * - 3
      - ``LOOP_NEST``
-     - a loop body that is empty or not strictly inside the enclosing body
+     - a loop body that is empty, or that does not end before the enclosing body ends
    * - 4
      - ``MISALIGNED``
      - a word access not on a 4-byte boundary, a vector access not on a ``VBYTES`` boundary
@@ -416,7 +422,8 @@ Address generation
      - ``n = ra + sext(imm)``; if ``n >= MOD_BASE + MOD_SIZE`` then ``n - MOD_SIZE``; else if ``n < MOD_BASE``
        then ``n + MOD_SIZE``; else ``n``
 
-``tas`` and ``faa`` take their address from ``ra + sext(imm)`` in offset mode like the other accesses. The
+``tas`` and ``faa`` always take their address from ``ra + sext(imm)``, ignore ``amode`` and never update
+``ra``. The modulo comparisons are signed 32-bit comparisons. The
 modulo update assumes ``|sext(imm)| < MOD_SIZE`` and ``ra`` inside the region, and gives an undefined value
 otherwise. The address checks (alignment, range, region) apply to the address before the update, and a
 faulting access does not update ``ra``.
@@ -576,7 +583,7 @@ count change that goes with it, and a taken branch never undoes them. A branch i
 redirects after its own two delay slots.
 
 ``loop`` and ``loopr`` at address ``p`` have two delay slots, ``p + 1`` and ``p + 2``. With a count of zero the
-instruction acts as a taken branch to ``target + 1``. With a non-zero count it pushes the entry (start
+instruction acts as a taken branch to ``target + 1`` (to address 0 when ``target`` is 2047). With a non-zero count it pushes the entry (start
 ``p + 3``, end ``target``, count) onto the loop stack. The body must be at least one bundle (``target >= p + 3``)
 and, where a loop is already active, must end before the enclosing body ends (``target < end`` of the
 enclosing entry), else ``LOOP_NEST``. A fourth active loop is ``LOOP_OVERFLOW``.
