@@ -1,0 +1,89 @@
+module fbd_mac_lane
+  import fbd_pkg::*;
+#(
+    parameter int unsigned PRODUCT_BITS = LANE_BITS + COEF_BITS,
+    parameter int unsigned SUM_BITS = PRODUCT_BITS + 3
+) (
+    // stage +1
+    input logic [DOT_TERMS_MAX-1:0][LANE_BITS-1:0] operand_1,
+    input logic [DOT_TERMS_MAX-1:0][COEF_BITS-1:0] coefficient_1,
+    output logic [DOT_TERMS_MAX-1:0][PRODUCT_BITS-1:0] product_1,
+
+    // stage +2
+    input  logic [DOT_TERMS_MAX-1:0][PRODUCT_BITS-1:0] product_2,
+    output logic [     SUM_BITS-1:0]                   sum_2,
+
+    // stage +3
+    input logic [SUM_BITS-1:0] sum_3,
+    input dot_base_e base_3,
+    input logic [BIAS_BITS-1:0] bias_3,
+    input logic [ACC_BITS-1:0] accumulator_3,
+    output logic [ACC_BITS-1:0] total_3,
+
+    // stage +4
+    input logic [ACC_BITS-1:0] total_4,
+    input logic shift_zero_4,
+    input logic [SHIFT_BITS-1:0] shift_less_one_4,
+    input logic [LANE_BITS-1:0] sat_lo_4,
+    input logic [LANE_BITS-1:0] sat_hi_4,
+    input logic sat_crossed_4,
+    output logic [LANE_BITS-1:0] result_4
+);
+
+  localparam int unsigned ROUND_BITS = ACC_BITS + 1;
+
+  // multiply
+  always_comb begin
+    for (int t = 0; t < DOT_TERMS_MAX; t++) begin
+      product_1[t] = PRODUCT_BITS'(signed'(operand_1[t]) * signed'(coefficient_1[t]));
+    end
+  end
+
+  // reduce
+  always_comb begin
+    logic signed [SUM_BITS-1:0] sum;
+    sum = '0;
+    for (int t = 0; t < DOT_TERMS_MAX; t++) begin
+      sum = sum + SUM_BITS'(signed'(product_2[t]));
+    end
+    sum_2 = sum;
+  end
+
+  // accumulate, wrapping at ACC_BITS
+  always_comb begin
+    logic [ACC_BITS-1:0] base_value;
+    unique case (base_3)
+      DOT_BASE_BIAS: base_value = ACC_BITS'(signed'(bias_3));
+      DOT_BASE_ACC:  base_value = accumulator_3;
+      default:       base_value = '0;
+    endcase
+    total_3 = base_value + ACC_BITS'(signed'(sum_3));
+  end
+
+  // Round half up as ((s >>> (shift - 1)) + 1) >>> 1, which equals
+  // (s + 2^(shift-1)) >>> shift and needs only an incrementer here.
+  logic signed [ACC_BITS-1:0] shifted;
+  logic signed [ROUND_BITS-1:0] incremented;
+  logic signed [ROUND_BITS-1:0] rounded;
+  logic below_lo;
+  logic above_hi;
+
+  assign shifted = signed'(total_4) >>> shift_less_one_4;
+  assign incremented = ROUND_BITS'(shifted) + ROUND_BITS'(1);
+  assign rounded = shift_zero_4 ? ROUND_BITS'(signed'(total_4)) : (incremented >>> 1);
+
+  // clamp, max against sat_lo first and then min against sat_hi
+  assign below_lo = rounded < ROUND_BITS'(signed'(sat_lo_4));
+  assign above_hi = rounded > ROUND_BITS'(signed'(sat_hi_4));
+
+  always_comb begin
+    if (below_lo) begin
+      result_4 = sat_crossed_4 ? sat_hi_4 : sat_lo_4;
+    end else if (above_hi) begin
+      result_4 = sat_hi_4;
+    end else begin
+      result_4 = rounded[LANE_BITS-1:0];
+    end
+  end
+
+endmodule
