@@ -1,6 +1,33 @@
 rtl/fbd_pkg.sv
+rtl/core/fbd_scalar_pkg.sv
 rtl/common/fbd_clock_gate.sv
 rtl/common/fbd_fifo.sv
 rtl/common/fbd_ram_1r1w.sv
 rtl/common/fbd_ram_sp.sv
 rtl/common/fbd_reset_sync.sv
+rtl/core/fbd_loop_stack.sv
+rtl/core/fbd_loop_buffer.sv
+rtl/core/fbd_fetch.sv
+rtl/core/fbd_decode.sv
+rtl/core/fbd_scalar_alu.sv
+rtl/core/fbd_scalar_regfile.sv
+rtl/core/fbd_lsu.sv
+rtl/core/fbd_write_scoreboard.sv
+rtl/core/fbd_sequencer.sv
+rtl/core/fbd_scalar.sv
+rtl/core/fbd_vrf.sv
+rtl/core/fbd_dot_operands.sv
+rtl/core/fbd_valu.sv
+rtl/core/fbd_mac_lane.sv
+rtl/core/fbd_vector.sv
+rtl/core/fbd_window_row.sv
+rtl/core/fbd_window.sv
+rtl/core/fbd_core.sv
+rtl/stream/fbd_unpacker.sv
+rtl/stream/fbd_stream_in.sv
+rtl/stream/fbd_stream_out.sv
+rtl/host/fbd_axil_slave.sv
+rtl/host/fbd_host_regs.sv
+rtl/host/fbd_host_imem.sv
+rtl/host/fbd_host.sv
+rtl/fbd_top.sv
