@@ -586,7 +586,8 @@ redirects after its own two delay slots.
 instruction acts as a taken branch to ``target + 1`` (to address 0 when ``target`` is 2047). With a non-zero count it pushes the entry (start
 ``p + 3``, end ``target``, count) onto the loop stack. The body must be at least one bundle (``target >= p + 3``)
 and, where a loop is already active, must end before the enclosing body ends (``target < end`` of the
-enclosing entry), else ``LOOP_NEST``. A fourth active loop is ``LOOP_OVERFLOW``.
+enclosing entry), else ``LOOP_NEST``. A fourth active loop is ``LOOP_OVERFLOW``. Both checks apply only to a
+non-zero count, and a loop with a count of zero raises neither.
 
 Whenever fetch presents address ``f`` and the loop stack is not empty with ``f`` equal to the innermost end:
 if the innermost count is above one, the count is decremented and the next fetch address is the innermost start;
@@ -628,10 +629,12 @@ discarded. A beat with ``tuser[0]`` that is not the first beat of a line ends th
 and starts a new line. These errors do not halt the core.
 
 ``wfl`` releases when the input holds at least ``WFL_THRESHOLD`` beats that have not been consumed by pops, or
-holds a beat with ``tlast`` that has not been consumed. ``wff`` releases when the oldest unconsumed beat has
+holds a beat with ``tlast`` that has not been consumed. At most 64 unconsumed beats are held, so a threshold above
+64 releases only on ``tlast``. ``wff`` releases when the oldest unconsumed beat has
 ``tuser[0]`` set, and while the oldest unconsumed beat does not, it discards it. Each release of ``wfl`` starts
-the line cycle count and sets ``IRQ_STATUS.LINE``. The count stops when the next ``wfl`` reaches issue, or when
-the core halts, and ``LINE_CYCLES`` then holds the number of cycles from the release cycle to the stop cycle.
+the line cycle count and sets ``IRQ_STATUS.LINE``. The count stops in the first cycle in which the next ``wfl``
+is in the issue stage, and ``LINE_CYCLES`` then holds the number of cycles from the release cycle to that cycle.
+A halt before the next ``wfl`` leaves ``LINE_CYCLES`` unchanged, as does the first ``wfl`` of a run.
 
 ``push`` writes ``v[rd]`` as ``LANES / 8`` beats, lane 0 first. With the end-of-line flag it writes only the first
 ``ceil(r / 8)`` beats, where ``r = ((OUT_WIDTH - 1) mod LANES) + 1``, and the last of them carries ``tlast``.
@@ -658,7 +661,8 @@ one row. Border rules:
 * Right end: in every row, cells for pixels at ``LINE_WIDTH`` or above (unused lanes of a partial last word and
   all of advance ``N``) take the value of the row's pixel ``LINE_WIDTH - 1``.
 
-The mode of a pass is the mode of its advance 0, and the mode fields of its other advances are ignored:
+The mode of a pass is the mode of its advance 0, and the mode fields of its other advances are ignored (mode 3
+is ``ILLEGAL`` on every advance):
 
 * normal: as above.
 * first line: nothing is read, every stored row presents the incoming word, and the incoming word is written into

@@ -424,8 +424,7 @@ module fbd_scalar
   end
 
   assign scalar_host_line_start = scalar_go_e && scalar_decode_e.wfl;
-  assign scalar_host_line_stop = (eligible_e && scalar_decode_e.wfl && !wfl_waiting_q)
-      || scalar_host_halt_event;
+  assign scalar_host_line_stop = eligible_e && scalar_decode_e.wfl && !wfl_waiting_q;
 
   // trace
   assign scalar_trace_issue = issue_e;
