@@ -1,0 +1,163 @@
+module fbd_window_checker
+  import fbd_pkg::*;
+#(
+    parameter int LANES = LANES_DEFAULT,
+    parameter int WIN_ROWS = WIN_ROWS_DEFAULT,
+    parameter int MAX_LINE = MAX_LINE_DEFAULT,
+    localparam int Buffers = WIN_ROWS - 1,
+    localparam int BufferDepth = (MAX_LINE / LANES) * (LANES / 16),
+    localparam int AddressBits = $clog2(BufferDepth)
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        scalar_core_stall,
+    input logic                        scalar_window_adv_e,
+    input adv_mode_e                   scalar_window_adv_mode_e,
+    input logic      [           13:0] host_window_line_width,
+    input logic                        window_scalar_adv_ready,
+    input logic      [    Buffers-1:0] buffer_ce,
+    input logic      [    Buffers-1:0] buffer_we,
+    input logic      [AddressBits-1:0] buffer_address,
+    input logic                        hold_capture
+);
+
+  localparam int CountBits = $clog2(MAX_LINE / LANES + 1);
+  localparam int BufferBits = $clog2(Buffers);
+
+  logic                          adv_accept;
+  logic        [    Buffers-1:0] buffer_read;
+  logic                          any_read;
+  int unsigned                   line_width;
+  logic        [  CountBits-1:0] advance_count_q;
+  logic        [  CountBits-1:0] pass_words_q;
+  logic                          pass_first_q;
+  logic                          pass_first_now;
+  logic                          end_of_pass;
+  logic        [ BufferBits-1:0] oldest_q;
+  logic        [BufferDepth-1:0] read_seen_q        [Buffers];
+  logic        [    Buffers-1:0] pass_read_complete;
+
+  assign adv_accept  = scalar_window_adv_e && !scalar_core_stall && window_scalar_adv_ready;
+  assign buffer_read = buffer_ce & ~buffer_we;
+  assign any_read    = |buffer_read;
+
+  // own count of the advances of a pass
+  always_comb begin
+    line_width = int'(host_window_line_width);
+    if (line_width > MAX_LINE) begin
+      line_width = MAX_LINE;
+    end else if (line_width == 0) begin
+      line_width = 1;
+    end
+  end
+
+  assign end_of_pass = adv_accept && (advance_count_q != '0) && (advance_count_q == pass_words_q);
+  assign pass_first_now = (adv_accept && advance_count_q == '0) ?
+      (scalar_window_adv_mode_e == ADV_FIRST) : pass_first_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      advance_count_q <= '0;
+      pass_words_q <= '0;
+      pass_first_q <= 1'b0;
+      oldest_q <= '0;
+    end else if (adv_accept) begin
+      if (advance_count_q == '0) begin
+        pass_words_q <= CountBits'((line_width + LANES - 1) / LANES);
+        pass_first_q <= (scalar_window_adv_mode_e == ADV_FIRST);
+      end
+      if (end_of_pass) begin
+        advance_count_q <= '0;
+        oldest_q <= (int'(oldest_q) == Buffers - 1) ? '0 : oldest_q + 1'b1;
+      end else begin
+        advance_count_q <= advance_count_q + 1'b1;
+      end
+    end
+  end
+
+  // words read since the last end of pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int buffer = 0; buffer < Buffers; buffer++) begin
+        read_seen_q[buffer] <= '0;
+      end
+    end else begin
+      for (int buffer = 0; buffer < Buffers; buffer++) begin
+        if (end_of_pass) begin
+          read_seen_q[buffer] <= '0;
+        end
+        if (buffer_read[buffer]) begin
+          read_seen_q[buffer][buffer_address] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int buffer = 0; buffer < Buffers; buffer++) begin
+      pass_read_complete[buffer] = 1'b1;
+      for (int address = 0; address < BufferDepth; address++) begin
+        if (address < int'(pass_words_q) * (LANES / 16) && !read_seen_q[buffer][address]) begin
+          pass_read_complete[buffer] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // advance handshake
+  assert_adv_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scalar_window_adv_e && !scalar_core_stall |-> window_scalar_adv_ready);
+
+  assert_pass_mode_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adv_accept && advance_count_q == '0 |-> scalar_window_adv_mode_e != ADV_RSVD);
+
+  assert_controls_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {scalar_core_stall, scalar_window_adv_e}
+  ));
+
+  // macro reads and their capture
+  assert_no_access_in_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) scalar_core_stall |-> buffer_ce == '0);
+
+  assert_read_captured :
+  assert property (@(posedge clk) disable iff (!rst_n) any_read |=> hold_capture);
+
+  assert_capture_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !any_read |=> !hold_capture);
+
+  for (genvar buffer = 0; buffer < Buffers; buffer++) begin : g_buffer
+    assert_read_once_per_pass :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buffer_read[buffer] && !end_of_pass |-> !read_seen_q[buffer][buffer_address]);
+
+    assert_every_word_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        end_of_pass && !pass_first_q |-> pass_read_complete[buffer]);
+
+    assert_write_oldest_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buffer_we[buffer] |-> pass_first_now || int'(oldest_q) == buffer);
+  end
+
+endmodule
+
+bind fbd_window fbd_window_checker #(
+    .LANES   (LANES),
+    .WIN_ROWS(WIN_ROWS),
+    .MAX_LINE(MAX_LINE)
+) u_window_checker (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .scalar_core_stall       (scalar_core_stall),
+    .scalar_window_adv_e     (scalar_window_adv_e),
+    .scalar_window_adv_mode_e(scalar_window_adv_mode_e),
+    .host_window_line_width  (host_window_line_width),
+    .window_scalar_adv_ready (window_scalar_adv_ready),
+    .buffer_ce               (buffer_ce),
+    .buffer_we               (buffer_we),
+    .buffer_address          (buffer_address),
+    .hold_capture            (hold_capture)
+);
