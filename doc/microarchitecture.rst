@@ -50,30 +50,34 @@ Pipeline stages
      -
      - decode, register read, ALU, branch, address, errors, stall
      - decode, operand read, coefficient set read
-     - advance accepted, first line-buffer read launched
+     - advance accepted, oldest buffer written (first row)
    * - +1
      -
      - port A write (end of E)
      - multiply, or vector ALU result written
-     - second read launched, first captured
+     - oldest buffer written (second row)
    * - +2
      -
      -
      - five-product reduction
-     - second captured, oldest buffer written (first row)
+     - window shifted at the end of this stage, first read of the next word launched
    * - +3
      -
      -
      - accumulate
-     - window shifted at the end of this stage (32 lanes), oldest buffer written (second row)
+     - second read of the next word launched, first captured
    * - +4
      -
      -
      - round, shift, saturate, write
      -
 
-At ``LANES`` = 16 each word is one macro row, so the window shifts at the end of stage +2 and the next advance
-may follow two cycles later.
+Each advance reads word ``k + 1`` of every stored line ahead into hold registers, so the shift always comes
+from registers and never from a macro output. The end-of-pass advance reads word 0 for the next pass, before
+that pass's mode is known, so a first-line pass reads word 0 once and discards it. At ``LANES`` = 16 each word is
+one macro row: the next word is read in E, the oldest buffer is written in +1, the window shifts at the end of
++1, and the next advance may follow two cycles later. ``window_scalar_adv_ready`` is low for the first two
+unstalled cycles after reset, while word 0 is read.
 
 Unit ports
 ----------

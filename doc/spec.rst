@@ -649,7 +649,8 @@ cells only), ``c - 1`` and ``c``, where ``c`` is the word of the last advance, a
 ``WIN_COLS - 1``. Cell ``j`` of the presented window is therefore pixel ``LANES * (c - 1) + j - H``, so lane ``i``
 of a centred product is pixel ``LANES * (c - 1) + i``.
 
-A pass over a line of ``N = ceil(LINE_WIDTH / LANES)`` words is ``N + 1`` advances. Advance ``k`` (``k`` from 0 to
+A pass over a line of ``N = ceil(LINE_WIDTH / LANES)`` words is ``N + 1`` advances. ``LINE_WIDTH`` is sampled
+at advance 0 of each pass, with 0 taken as 1 and values above ``MAX_LINE`` taken as ``MAX_LINE``. Advance ``k`` (``k`` from 0 to
 ``N - 1``) takes the incoming word ``k`` and, per row, shifts the row by ``LANES`` cells and appends that row's
 word ``k``. For the incoming row that word is the source register, and for a stored row it is word ``k`` of that
 line, read from its line buffer once in the pass. The incoming word is written into the oldest line's buffer at

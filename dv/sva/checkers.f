@@ -2,3 +2,4 @@ dv/sva/fbd_fifo_checker.sv
 dv/sva/fbd_fetch_checker.sv
 dv/sva/fbd_scalar_checker.sv
 dv/sva/fbd_vector_checker.sv
+dv/sva/fbd_window_checker.sv
