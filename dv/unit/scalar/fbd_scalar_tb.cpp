@@ -826,7 +826,7 @@ void test_streams() {
     starts += out.line_start;
     stops += out.line_stop;
   }
-  expect_true("stream_line_marks", starts == 2 && stops == 3, "line start and stop count");
+  expect_true("stream_line_marks", starts == 2 && stops == 2, "line start and stop count");
 }
 
 void test_host() {

@@ -291,7 +291,7 @@ Outputs Model::step(const Inputs& in) {
   out.csr_wdata = a;
   out.csr_wdata_known = srf_known[ra];
   out.line_start = scalar_go && op == 0x2b;
-  out.line_stop = (eligible && op == 0x2b && !wfl_waiting_) || halt_event_out_;
+  out.line_stop = eligible && op == 0x2b && !wfl_waiting_;
 
   // vector slot
   out.vector_issue = vector_go;
