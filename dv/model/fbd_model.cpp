@@ -196,6 +196,12 @@ Model::State Model::run_until(uint64_t max_cycles) {
 Model::State Model::step() {
   if (halted_) return State::Halted;
 
+  // a missing response ends the access in this cycle, and the bundle in issue does not issue
+  if (access_ && access_->end_cycle == cycle_ && !config_.has_data_memory) {
+    end_cycle(false);
+    return halted_ ? State::Halted : State::Running;
+  }
+
   uint32_t pc = fetch_.front();
   bool first_look = !head_seen_;
   head_seen_ = true;

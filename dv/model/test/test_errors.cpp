@@ -140,8 +140,8 @@ void bound_timing() {
     b.go();
     expect_eq(b.model.cause(), CAUSE_BOUND, "load without data memory");
     expect_eq(b.model.error_pc(), 1u, "bound pc is the access");
-    expect_pcs(b.model, {0, 1, 2, 3, 4, 5, 6, 7, 8}, "bundles inside the load latency issue");
-    expect_eq(b.model.sreg(3), 7u, "their writes complete");
+    expect_pcs(b.model, {0, 1, 2, 3, 4, 5, 6, 7}, "bundles inside the load latency issue, not the one in its last cycle");
+    expect_eq(b.model.sreg(3), 6u, "their writes complete");
     expect_eq(b.model.cycle(), 9u, "bound at the end of L_LD");
   }
   struct Case {
@@ -232,7 +232,9 @@ void write_conflicts() {
   }
   {
     // port A against the pending load return on port B, same register
-    Bench b;
+    fbd::Config memory_config = config;
+    memory_config.has_data_memory = true;
+    Bench b(memory_config);
     b.put(0, s_li(2, 0x100));
     b.put(1, s_lw(1, 2));
     b.put(8, s_li(1, 5));
