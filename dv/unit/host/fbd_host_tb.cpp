@@ -1,0 +1,1313 @@
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <optional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vfbd_host.h"
+#include "Vfbd_host___024root.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kLanes = TB_LANES;
+constexpr int kWinRows = TB_WIN_ROWS;
+constexpr int kMaxLine = TB_MAX_LINE;
+constexpr int kCoefSets = 16;
+constexpr int kCoefSetBits = 129;
+constexpr int kMaxReported = 10;
+constexpr int kOkay = 0;
+constexpr int kSlvErr = 2;
+
+// control page offsets, from the interface register table
+enum Offset : uint32_t {
+  ID = 0x000,
+  PARAMS = 0x004,
+  CTRL = 0x008,
+  STATUS = 0x00c,
+  START_PC = 0x010,
+  PC = 0x014,
+  CAUSE = 0x018,
+  ERROR_PC = 0x01c,
+  CYCLE_LO = 0x020,
+  CYCLE_HI = 0x024,
+  LINE_CYCLES = 0x028,
+  IRQ_STATUS = 0x02c,
+  IRQ_ENABLE = 0x030,
+  ERROR_STATUS = 0x034,
+  SCRATCH = 0x038,
+  IN_FORMAT = 0x040,
+  LINE_WIDTH = 0x044,
+  WFL_THRESHOLD = 0x048,
+  OUT_WIDTH = 0x04c,
+  MOD_BASE = 0x050,
+  MOD_SIZE = 0x054,
+  STREAM_STATUS = 0x058,
+  COEF_BASE = 0x400,
+};
+
+const std::vector<uint32_t> kNamedOffsets = {
+    ID,          PARAMS,     CTRL,         STATUS,     START_PC,  PC,        CAUSE,
+    ERROR_PC,    CYCLE_LO,   CYCLE_HI,     LINE_CYCLES, IRQ_STATUS, IRQ_ENABLE, ERROR_STATUS,
+    SCRATCH,     IN_FORMAT,  LINE_WIDTH,   WFL_THRESHOLD, OUT_WIDTH, MOD_BASE, MOD_SIZE,
+    STREAM_STATUS};
+
+const std::vector<uint32_t> kCoreWritable = {SCRATCH, OUT_WIDTH, MOD_BASE, MOD_SIZE, WFL_THRESHOLD};
+
+bool is_coef(uint32_t offset) { return offset >= 0x400 && offset < 0x400 + 32 * kCoefSets; }
+
+uint32_t strobe_mask(uint8_t strobe) {
+  uint32_t mask = 0;
+  for (int b = 0; b < 4; b++) {
+    if (strobe & (1u << b)) mask |= 0xffu << (8 * b);
+  }
+  return mask;
+}
+
+// inputs of one cycle seen by the host unit
+struct CycleInputs {
+  bool core_rst_n = true;
+  bool running = false;
+  bool halted = true;
+  bool waiting = false;
+  uint32_t pc = 0;
+  bool error = false;
+  uint32_t cause = 0;
+  uint32_t error_pc = 0;
+  bool halt_event = false;
+  bool line_start = false;
+  bool line_stop = false;
+  bool line_short = false;
+  bool line_long = false;
+  uint32_t in_count = 0;
+  uint32_t out_count = 0;
+  uint32_t csr_raddr = 0;
+  bool csr_write = false;
+  uint32_t csr_waddr = 0;
+  uint32_t csr_wdata = 0;
+};
+
+struct Access {
+  bool write = false;
+  uint32_t address = 0;
+  uint32_t data = 0;
+  uint8_t strobe = 0xf;
+};
+
+struct PortWrite {
+  bool valid = false;
+  uint32_t address = 0;
+  std::array<uint32_t, 4> data{};
+};
+
+// register model, written from the interface tables and the meeting-request rules
+class Model {
+ public:
+  void reset() {
+    core_reset = dma_reset = false;
+    start_pc = cause = error_pc = 0;
+    cycle = 0;
+    cycle_high_latch = 0;
+    line_active = false;
+    line_start_cycle = 0;
+    line_cycles = 0;
+    irq_status = irq_enable = error_status = 0;
+    scratch = 0;
+    in_format = 1;
+    line_width = kMaxLine;
+    wfl_threshold = 0;
+    out_width = kMaxLine;
+    mod_base = mod_size = 0;
+    for (auto& set : coef) set.fill(0);
+    run_pulse = halt_pulse = irq = false;
+    read_started = false;
+  }
+
+  // read as the host (or, with core_view, as csrr) would; returns -1 when unmapped
+  int64_t value_of(uint32_t offset, bool core_view, const CycleInputs& in) const {
+    offset &= 0xffc;
+    if (is_coef(offset)) {
+      const int set = (offset - 0x400) / 32;
+      const int word = ((offset - 0x400) % 32) / 4;
+      return word < 5 ? coef[set][word] : 0;
+    }
+    switch (offset) {
+      case ID:
+        return 0xfbd00100u;
+      case PARAMS:
+        return (static_cast<uint32_t>(kMaxLine / 16) << 16) | (kWinRows << 8) | kLanes;
+      case CTRL:
+        return (core_reset ? 4u : 0u) | (dma_reset ? 8u : 0u);
+      case STATUS:
+        return (in.running ? 1u : 0u) | (in.halted ? 2u : 0u) |
+               ((!in.core_rst_n || core_reset) ? 4u : 0u) | (in.waiting ? 16u : 0u) |
+               (cause != 0 ? 32u : 0u);
+      case START_PC:
+        return start_pc;
+      case PC:
+        return in.pc;
+      case CAUSE:
+        return cause;
+      case ERROR_PC:
+        return error_pc;
+      case CYCLE_LO:
+        return static_cast<uint32_t>(cycle);
+      case CYCLE_HI:
+        return core_view ? static_cast<uint32_t>(cycle >> 32) : cycle_high_latch;
+      case LINE_CYCLES:
+        return line_cycles;
+      case IRQ_STATUS:
+        return irq_status;
+      case IRQ_ENABLE:
+        return irq_enable;
+      case ERROR_STATUS:
+        return error_status;
+      case SCRATCH:
+        return scratch;
+      case IN_FORMAT:
+        return in_format;
+      case LINE_WIDTH:
+        return line_width;
+      case WFL_THRESHOLD:
+        return wfl_threshold;
+      case OUT_WIDTH:
+        return out_width;
+      case MOD_BASE:
+        return mod_base;
+      case MOD_SIZE:
+        return mod_size;
+      case STREAM_STATUS:
+        return (in.out_count << 8) | in.in_count;
+      default:
+        return -1;
+    }
+  }
+
+  static bool read_only(uint32_t offset) {
+    switch (offset & 0xffc) {
+      case ID:
+      case PARAMS:
+      case STATUS:
+      case PC:
+      case CAUSE:
+      case ERROR_PC:
+      case CYCLE_LO:
+      case CYCLE_HI:
+      case LINE_CYCLES:
+      case STREAM_STATUS:
+        return true;
+      default:
+        return false;
+    }
+  }
+
+  bool imem_allowed(const CycleInputs& in) const {
+    return in.halted && in.core_rst_n && !core_reset && !run_pulse;
+  }
+
+  // one clock edge with the host access that took effect in this cycle, the
+  // core's write and the events; the result holds the expected response
+  struct StepResult {
+    int response = kOkay;
+    uint32_t rdata = 0;
+    PortWrite port_write;
+    bool imem_read_allowed = false;
+  };
+
+  StepResult step(const CycleInputs& in, const Access* write, const Access* read,
+                  const Access* imem_read_start) {
+    StepResult result;
+    Model next = *this;
+    bool run_fire = false;
+    bool halt_request = false;
+    bool imem_error = false;
+
+    if (write) {
+      const uint32_t address = write->address & 0xfffff;
+      if (address < 0x1000) {
+        const int64_t current = value_of(address, false, in);
+        if (current < 0 || read_only(address)) {
+          result.response = kSlvErr;
+        } else {
+          const uint32_t mask = strobe_mask(write->strobe);
+          const uint32_t ones = write->data & mask;
+          const uint32_t merged = (static_cast<uint32_t>(current) & ~mask) | ones;
+          const uint32_t offset = address & 0xffc;
+          next.host_write(offset, merged, ones);
+          if (offset == CTRL) {
+            halt_request = ones & 2;
+            run_fire = (ones & 1) && !halt_request && in.halted && in.core_rst_n && !core_reset &&
+                       !(merged & 4);
+          }
+        }
+      } else if (address >= 0x10000 && address < 0x18000) {
+        if (!imem_allowed(in)) {
+          result.response = kSlvErr;
+          imem_error = true;
+        } else {
+          const uint32_t word = (address >> 2) & 3;
+          if (word < 3) {
+            next.staged[word] = write->data;
+          } else {
+            result.port_write.valid = true;
+            result.port_write.address = (address - 0x10000) >> 4;
+            result.port_write.data = {staged[0], staged[1], staged[2], write->data};
+            next.imem[result.port_write.address] = result.port_write.data;
+          }
+        }
+      } else {
+        result.response = kSlvErr;
+      }
+    }
+
+    if (read) {
+      const uint32_t address = read->address & 0xfffff;
+      if (address < 0x1000) {
+        const int64_t value = value_of(address, false, in);
+        if (value < 0) {
+          result.response = kSlvErr;
+        } else {
+          result.rdata = static_cast<uint32_t>(value);
+          if ((address & 0xffc) == CYCLE_LO) next.cycle_high_latch = static_cast<uint32_t>(cycle >> 32);
+        }
+      } else if (address >= 0x10000 && address < 0x18000) {
+        if (read_started) {
+          const uint32_t bundle = (address - 0x10000) >> 4;
+          auto found = imem.find(bundle);
+          const uint32_t word = (address >> 2) & 3;
+          result.rdata = found == imem.end() ? 0 : found->second[word];
+          next.read_started = false;
+        } else {
+          // refused in its first cycle
+          if (imem_allowed(in)) result.response = -1;
+          else result.response = kSlvErr;
+          imem_error = true;
+        }
+      } else {
+        result.response = kSlvErr;
+      }
+    }
+
+    if (imem_read_start) {
+      result.imem_read_allowed = imem_allowed(in);
+      next.read_started = true;
+    }
+
+    // core control register writes win over the host
+    if (in.csr_write) next.core_write(in.csr_waddr & 0xffc, in.csr_wdata);
+
+    // events win over a clear
+    uint32_t irq_events = 0;
+    if (in.halt_event) irq_events |= 1;
+    if (in.error) irq_events |= 2;
+    if (in.line_short || in.line_long) irq_events |= 4;
+    if (imem_error) irq_events |= 8;
+    if (in.line_start) irq_events |= 64;
+    uint32_t error_events = 0;
+    if (in.line_short) error_events |= 1;
+    if (in.line_long) error_events |= 2;
+    if (imem_error) error_events |= 4;
+    next.irq_status |= irq_events;
+    next.error_status |= error_events;
+
+    if (in.error) {
+      next.cause = in.cause;
+      next.error_pc = in.error_pc;
+    } else if (run_fire) {
+      next.cause = 0;
+      next.error_pc = 0;
+    }
+
+    // line cycles, from the release cycle to the stop cycle
+    if (in.line_stop && line_active) next.line_cycles = static_cast<uint32_t>(cycle - line_start_cycle);
+    if (in.line_start) {
+      next.line_active = true;
+      next.line_start_cycle = cycle;
+    } else if (in.line_stop) {
+      next.line_active = false;
+    }
+
+    next.irq = (irq_status & irq_enable) != 0;
+    next.run_pulse = run_fire;
+    next.halt_pulse = halt_request;
+    next.cycle = cycle + 1;
+    *this = next;
+    return result;
+  }
+
+  void host_write(uint32_t offset, uint32_t merged, uint32_t ones) {
+    if (is_coef(offset)) {
+      write_coef(offset, merged);
+      return;
+    }
+    switch (offset) {
+      case CTRL:
+        core_reset = merged & 4;
+        dma_reset = merged & 8;
+        break;
+      case START_PC:
+        start_pc = merged & 0x7ff;
+        break;
+      case IRQ_STATUS:
+        irq_status &= ~ones & 0xff;
+        break;
+      case IRQ_ENABLE:
+        irq_enable = merged & 0xff;
+        break;
+      case ERROR_STATUS:
+        error_status &= ~ones & 0xf;
+        break;
+      case SCRATCH:
+        scratch = merged;
+        break;
+      case IN_FORMAT:
+        in_format = merged & 7;
+        break;
+      case LINE_WIDTH:
+        line_width = merged & 0x3fff;
+        break;
+      case WFL_THRESHOLD:
+        wfl_threshold = merged & 0x7f;
+        break;
+      case OUT_WIDTH:
+        out_width = merged & 0xffff;
+        break;
+      case MOD_BASE:
+        mod_base = merged & 0x1ffff;
+        break;
+      case MOD_SIZE:
+        mod_size = merged & 0x3ffff;
+        break;
+      default:
+        break;
+    }
+  }
+
+  void core_write(uint32_t offset, uint32_t data) {
+    if (is_coef(offset)) {
+      write_coef(offset, data);
+      return;
+    }
+    switch (offset) {
+      case SCRATCH:
+        scratch = data;
+        break;
+      case WFL_THRESHOLD:
+        wfl_threshold = data & 0x7f;
+        break;
+      case OUT_WIDTH:
+        out_width = data & 0xffff;
+        break;
+      case MOD_BASE:
+        mod_base = data & 0x1ffff;
+        break;
+      case MOD_SIZE:
+        mod_size = data & 0x3ffff;
+        break;
+      default:
+        break;
+    }
+  }
+
+  void write_coef(uint32_t offset, uint32_t data) {
+    static const uint32_t kMasks[5] = {0x0fff0fff, 0x0fff0fff, 0x001f0fff, 0xffffffff, 0xffffffff};
+    const int set = (offset - 0x400) / 32;
+    const int word = ((offset - 0x400) % 32) / 4;
+    if (word < 5) coef[set][word] = data & kMasks[word];
+  }
+
+  // packed coefficient sets as driven to the vector slot
+  std::vector<bool> coef_bits() const {
+    std::vector<bool> bits(kCoefSets * kCoefSetBits, false);
+    for (int s = 0; s < kCoefSets; s++) {
+      const int base = s * kCoefSetBits;
+      auto put = [&](int offset, int width, uint64_t value) {
+        for (int b = 0; b < width; b++) bits[base + offset + b] = (value >> b) & 1;
+      };
+      put(0, 12, coef[s][0] & 0xfff);
+      put(12, 12, (coef[s][0] >> 16) & 0xfff);
+      put(24, 12, coef[s][1] & 0xfff);
+      put(36, 12, (coef[s][1] >> 16) & 0xfff);
+      put(48, 12, coef[s][2] & 0xfff);
+      put(60, 32, coef[s][3]);
+      put(92, 5, (coef[s][2] >> 16) & 0x1f);
+      put(97, 16, coef[s][4] & 0xffff);
+      put(113, 16, coef[s][4] >> 16);
+    }
+    return bits;
+  }
+
+  bool core_reset = false;
+  bool dma_reset = false;
+  uint32_t start_pc = 0;
+  uint32_t cause = 0;
+  uint32_t error_pc = 0;
+  uint64_t cycle = 0;
+  uint32_t cycle_high_latch = 0;
+  bool line_active = false;
+  uint64_t line_start_cycle = 0;
+  uint32_t line_cycles = 0;
+  uint32_t irq_status = 0;
+  uint32_t irq_enable = 0;
+  uint32_t error_status = 0;
+  uint32_t scratch = 0;
+  uint32_t in_format = 1;
+  uint32_t line_width = kMaxLine;
+  uint32_t wfl_threshold = 0;
+  uint32_t out_width = kMaxLine;
+  uint32_t mod_base = 0;
+  uint32_t mod_size = 0;
+  std::array<std::array<uint32_t, 5>, kCoefSets> coef{};
+  bool run_pulse = false;
+  bool halt_pulse = false;
+  bool irq = false;
+  std::array<uint32_t, 3> staged{};
+  std::map<uint32_t, std::array<uint32_t, 4>> imem;
+  bool read_started = false;
+};
+
+class Result {
+ public:
+  void begin(std::string name) {
+    name_ = std::move(name);
+    errors_ = 0;
+  }
+
+  template <typename... Args>
+  void fail(const char* format, Args... args) {
+    if (errors_ < kMaxReported) {
+      std::printf("host %s: error: ", name_.c_str());
+      std::printf(format, args...);
+      std::printf("\n");
+    }
+    errors_++;
+  }
+
+  bool passed() const { return errors_ == 0; }
+
+ private:
+  std::string name_;
+  int errors_ = 0;
+};
+
+// stimulus knobs of the behavioural core and the streams
+struct Activity {
+  double event_rate = 0.0;
+  double csr_write_rate = 0.0;
+  double halt_rate = 0.0;
+  bool force_halted = false;
+  bool force_running = false;
+  std::function<bool(uint64_t)> core_write_now;
+  uint32_t core_write_offset = 0;
+};
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext* context)
+      : context_(context), top_(std::make_unique<Vfbd_host>(context)), rng_(2024) {
+    top_->clk = 0;
+    top_->rst_n = 1;
+    idle_bus();
+    top_->eval();
+    top_->rst_n = 0;
+    top_->eval();
+  }
+
+  ~Bench() { top_->final(); }
+
+  Vfbd_host* top() { return top_.get(); }
+  Result& result() { return result_; }
+  Model& model() { return model_; }
+  Activity& activity() { return activity_; }
+  std::mt19937& rng() { return rng_; }
+  uint64_t cycle() const { return cycle_; }
+
+  void idle_bus() {
+    top_->s_axil_awvalid = 0;
+    top_->s_axil_wvalid = 0;
+    top_->s_axil_arvalid = 0;
+    top_->s_axil_bready = 0;
+    top_->s_axil_rready = 0;
+    top_->s_axil_awprot = 0;
+    top_->s_axil_arprot = 0;
+  }
+
+  // system reset, with the bus master reset too
+  void system_reset(int cycles) {
+    top_->rst_n = 0;
+    idle_bus();
+    write_queue_.clear();
+    read_queue_.clear();
+    write_.reset();
+    read_.reset();
+    sync_ = 0;
+    core_halted_ = true;
+    core_running_ = false;
+    fetch_rvalid_ = false;
+    for (int i = 0; i < cycles; i++) edge(false);
+    top_->rst_n = 1;
+    model_.reset();
+    bvalid_prev_ = rvalid_prev_ = false;
+  }
+
+  void queue_write(uint32_t address, uint32_t data, uint8_t strobe = 0xf) {
+    write_queue_.push_back({true, address, data, strobe});
+  }
+  void queue_read(uint32_t address) { read_queue_.push_back({false, address, 0, 0xf}); }
+  bool bus_idle() const {
+    return write_queue_.empty() && read_queue_.empty() && !write_ && !read_;
+  }
+
+  // runs until both queues are drained, then a few more cycles
+  void run_until_idle(uint64_t limit = 200000) {
+    const uint64_t end = cycle_ + limit;
+    while (!bus_idle() && cycle_ < end) cycle();
+    if (!bus_idle()) result_.fail("bus did not drain");
+    for (int i = 0; i < 4; i++) cycle();
+  }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles; i++) cycle();
+  }
+
+  void set_no_delay(bool value) { no_delay_ = value; }
+
+  // starts the cycle counter near a carry, in the design and in the model
+  void preset_cycle(uint64_t value) {
+    top_->rootp->fbd_host__DOT__u_regs__DOT__cycle_low_q = static_cast<uint32_t>(value);
+    top_->rootp->fbd_host__DOT__u_regs__DOT__cycle_high_q = static_cast<uint32_t>(value >> 32);
+    model_.cycle = value;
+  }
+
+  uint64_t responses(int code) const { return code == kSlvErr ? slverr_count_ : okay_count_; }
+
+  // one clock cycle of the whole bench
+  void cycle() {
+    drive_core();
+    drive_bus();
+    top_->eval();
+    check_outputs();
+    sample_handshakes();
+    edge(true);
+  }
+
+ private:
+  struct Pending {
+    Access access;
+    int aw_delay = 0;
+    int w_delay = 0;
+    bool aw_done = false;
+    bool w_done = false;
+  };
+
+  void drive_core() {
+    CycleInputs& in = inputs_;
+    in = CycleInputs();
+    in.core_rst_n = core_rst_n();
+    if (!in.core_rst_n) {
+      core_halted_ = true;
+      core_running_ = false;
+    }
+    const double r = activity_.event_rate;
+    auto chance = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; };
+
+    if (activity_.force_halted) {
+      core_halted_ = true;
+      core_running_ = false;
+    }
+    if (activity_.force_running && in.core_rst_n) {
+      core_halted_ = false;
+      core_running_ = true;
+    }
+    // a running core halts by itself now and then, sometimes with an error
+    if (core_running_ && !activity_.force_running && (host_halt_seen_ || chance(activity_.halt_rate))) {
+      core_running_ = false;
+      core_halted_ = true;
+      in.halt_event = true;
+      if (!host_halt_seen_ && chance(0.5)) {
+        in.error = true;
+        in.cause = 1 + rng_() % 10;
+        in.error_pc = rng_() & 0x7ff;
+      }
+    }
+    host_halt_seen_ = false;
+    if (run_seen_ && in.core_rst_n && !activity_.force_halted) {
+      core_halted_ = false;
+      core_running_ = true;
+    }
+    run_seen_ = false;
+
+    in.running = core_running_;
+    in.halted = core_halted_;
+    in.waiting = core_running_ && chance(0.3);
+    in.pc = rng_() & 0x7ff;
+    if (chance(r)) in.halt_event = true;
+    if (chance(r)) {
+      in.error = true;
+      in.cause = 1 + rng_() % 10;
+      in.error_pc = rng_() & 0x7ff;
+    }
+    in.line_start = chance(r * 2);
+    in.line_stop = chance(r * 2);
+    in.line_short = chance(r);
+    in.line_long = chance(r);
+    in.in_count = rng_() % 65;
+    in.out_count = rng_() % 17;
+
+    // csrr address, mostly mapped
+    if (chance(0.7)) {
+      in.csr_raddr = kNamedOffsets[rng_() % kNamedOffsets.size()];
+    } else if (chance(0.5)) {
+      in.csr_raddr = 0x400 + (rng_() % (32 * kCoefSets)) / 4 * 4;
+    } else {
+      in.csr_raddr = (rng_() % 0x1000) & 0xffc;
+    }
+
+    // csrw, to writable and other offsets
+    if (activity_.core_write_now && activity_.core_write_now(cycle_)) {
+      in.csr_write = true;
+      in.csr_waddr = activity_.core_write_offset;
+      in.csr_wdata = rng_();
+    } else if (chance(activity_.csr_write_rate)) {
+      in.csr_write = true;
+      if (chance(0.5)) {
+        in.csr_waddr = kCoreWritable[rng_() % kCoreWritable.size()];
+      } else if (chance(0.5)) {
+        in.csr_waddr = 0x400 + (rng_() % (32 * kCoefSets)) / 4 * 4;
+      } else {
+        in.csr_waddr = kNamedOffsets[rng_() % kNamedOffsets.size()];
+      }
+      in.csr_wdata = rng_();
+    }
+
+    top_->core_rst_n = in.core_rst_n;
+    top_->scalar_host_running = in.running;
+    top_->scalar_host_halted = in.halted;
+    top_->scalar_host_waiting = in.waiting;
+    top_->scalar_host_pc = in.pc;
+    top_->scalar_host_error = in.error;
+    top_->scalar_host_cause = in.cause;
+    top_->scalar_host_error_pc = in.error_pc;
+    top_->scalar_host_halt_event = in.halt_event;
+    top_->scalar_host_line_start = in.line_start;
+    top_->scalar_host_line_stop = in.line_stop;
+    top_->stream_in_host_line_short = in.line_short;
+    top_->stream_in_host_line_long = in.line_long;
+    top_->stream_in_host_fifo_count = in.in_count;
+    top_->stream_out_host_fifo_count = in.out_count;
+    top_->scalar_host_csr_raddr = in.csr_raddr;
+    top_->scalar_host_csr_write = in.csr_write;
+    top_->scalar_host_csr_waddr = in.csr_waddr;
+    top_->scalar_host_csr_wdata = in.csr_wdata;
+
+    // instruction memory read data, one cycle after the read
+    top_->fetch_host_imem_rvalid = fetch_rvalid_;
+    for (int w = 0; w < 4; w++) top_->fetch_host_imem_rdata[w] = fetch_rvalid_ ? fetch_rdata_[w] : rng_();
+  }
+
+  void drive_bus() {
+    auto chance = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; };
+    if (!write_ && !write_queue_.empty()) {
+      Pending pending;
+      pending.access = write_queue_.front();
+      pending.aw_delay = no_delay_ ? 0 : rng_() % 4;
+      pending.w_delay = no_delay_ ? 0 : rng_() % 4;
+      write_queue_.pop_front();
+      write_ = pending;
+    }
+    if (!read_ && !read_queue_.empty()) {
+      Pending pending;
+      pending.access = read_queue_.front();
+      pending.aw_delay = no_delay_ ? 0 : rng_() % 4;
+      read_queue_.pop_front();
+      read_ = pending;
+    }
+
+    top_->s_axil_awvalid = 0;
+    top_->s_axil_wvalid = 0;
+    top_->s_axil_arvalid = 0;
+    top_->s_axil_awaddr = rng_() & 0xfffff;
+    top_->s_axil_wdata = rng_();
+    top_->s_axil_wstrb = rng_() & 0xf;
+    top_->s_axil_araddr = rng_() & 0xfffff;
+    if (write_) {
+      if (!write_->aw_done) {
+        if (write_->aw_delay > 0) {
+          write_->aw_delay--;
+        } else {
+          top_->s_axil_awvalid = 1;
+          top_->s_axil_awaddr = write_->access.address;
+        }
+      }
+      if (!write_->w_done) {
+        if (write_->w_delay > 0) {
+          write_->w_delay--;
+        } else {
+          top_->s_axil_wvalid = 1;
+          top_->s_axil_wdata = write_->access.data;
+          top_->s_axil_wstrb = write_->access.strobe;
+        }
+      }
+    }
+    if (read_ && !read_->aw_done) {
+      if (read_->aw_delay > 0) {
+        read_->aw_delay--;
+      } else {
+        top_->s_axil_arvalid = 1;
+        top_->s_axil_araddr = read_->access.address;
+      }
+    }
+    top_->s_axil_bready = chance(0.7);
+    top_->s_axil_rready = chance(0.7);
+  }
+
+  void check_outputs() {
+    const Model& m = model_;
+    auto* t = top_.get();
+    if (!t->rst_n) return;
+    auto expect = [&](const char* what, uint64_t got, uint64_t want) {
+      if (got != want) {
+        result_.fail("cycle %llu: %s 0x%llx, expected 0x%llx", (unsigned long long)cycle_, what,
+                     (unsigned long long)got, (unsigned long long)want);
+      }
+    };
+    expect("host_core_reset", t->host_core_reset, m.core_reset);
+    expect("host_scalar_run", t->host_scalar_run, m.run_pulse);
+    expect("host_scalar_halt", t->host_scalar_halt, m.halt_pulse);
+    expect("host_scalar_start_pc", t->host_scalar_start_pc, m.start_pc);
+    expect("host_scalar_mod_base", t->host_scalar_mod_base, m.mod_base);
+    expect("host_scalar_mod_size", t->host_scalar_mod_size, m.mod_size);
+    expect("host_window_line_width", t->host_window_line_width, m.line_width);
+    expect("host_stream_in_line_width", t->host_stream_in_line_width, m.line_width);
+    expect("host_stream_in_components", t->host_stream_in_components, m.in_format);
+    expect("host_stream_in_wfl_threshold", t->host_stream_in_wfl_threshold, m.wfl_threshold);
+    expect("host_stream_out_width", t->host_stream_out_width, m.out_width);
+    expect("irq", t->irq, m.irq);
+
+    const int64_t csr = m.value_of(inputs_.csr_raddr, true, inputs_);
+    expect("host_scalar_csr_rdata", t->host_scalar_csr_rdata, csr < 0 ? 0 : static_cast<uint32_t>(csr));
+
+    const std::vector<bool> bits = m.coef_bits();
+    for (size_t b = 0; b < bits.size(); b++) {
+      const bool got = (t->host_vector_coef[b / 32] >> (b % 32)) & 1;
+      if (got != bits[b]) {
+        result_.fail("cycle %llu: host_vector_coef bit %zu is %d", (unsigned long long)cycle_, b, got);
+        break;
+      }
+    }
+  }
+
+  void sample_handshakes() {
+    auto* t = top_.get();
+    if (write_) {
+      if (t->s_axil_awvalid && t->s_axil_awready) write_->aw_done = true;
+      if (t->s_axil_wvalid && t->s_axil_wready) write_->w_done = true;
+    }
+    if (read_ && t->s_axil_arvalid && t->s_axil_arready) read_->aw_done = true;
+    b_handshake_ = t->s_axil_bvalid && t->s_axil_bready;
+    r_handshake_ = t->s_axil_rvalid && t->s_axil_rready;
+    port_valid_ = t->host_fetch_imem_valid;
+    port_write_ = t->host_fetch_imem_write;
+    port_address_ = t->host_fetch_imem_address;
+    for (int w = 0; w < 4; w++) port_wdata_[w] = t->host_fetch_imem_wdata[w];
+  }
+
+  bool core_rst_n() const { return (sync_ & 2) != 0; }
+
+  void edge(bool step_model) {
+    auto* t = top_.get();
+    run_seen_ = t->host_scalar_run;
+    host_halt_seen_ = t->host_scalar_halt;
+
+    // instruction memory behind the port
+    fetch_rvalid_ = false;
+    if (t->rst_n && port_valid_) {
+      if (port_write_) {
+        fetch_memory_[port_address_] = port_wdata_;
+      } else {
+        fetch_rvalid_ = true;
+        auto found = fetch_memory_.find(port_address_);
+        fetch_rdata_ = found == fetch_memory_.end() ? std::array<uint32_t, 4>{} : found->second;
+      }
+    }
+
+    const bool request_before = t->rst_n && !t->host_core_reset;
+    t->clk = 1;
+    context_->timeInc(1);
+    t->eval();
+    t->clk = 0;
+    context_->timeInc(1);
+    t->eval();
+    cycle_++;
+
+    // core reset synchronizer of the top level, asserted at once, released over two edges
+    const bool request_after = t->rst_n && !t->host_core_reset;
+    sync_ = (request_before && request_after) ? (((sync_ << 1) | 1) & 3) : 0;
+
+    if (!step_model) return;
+
+    const bool b_rose = t->s_axil_bvalid && !bvalid_prev_;
+    const bool r_rose = t->s_axil_rvalid && !rvalid_prev_;
+    const bool port_read = t->host_fetch_imem_valid && !t->host_fetch_imem_write;
+    const bool port_write = t->host_fetch_imem_valid && t->host_fetch_imem_write;
+
+    const Access* write = (b_rose && write_) ? &write_->access : nullptr;
+    const Access* read = (r_rose && read_) ? &read_->access : nullptr;
+    const Access* read_start = (port_read && read_) ? &read_->access : nullptr;
+    if (b_rose && !write_) result_.fail("write response with no write");
+    if (r_rose && !read_) result_.fail("read response with no read");
+    if (port_read && !read_) result_.fail("instruction memory read with no host read");
+
+    const Model::StepResult step = model_.step(inputs_, write, read, read_start);
+
+    if (write) {
+      if (t->s_axil_bresp != step.response) {
+        result_.fail("write 0x%05x: bresp %d, expected %d", write->address, t->s_axil_bresp, step.response);
+      }
+      (step.response == kSlvErr ? slverr_count_ : okay_count_)++;
+    }
+    if (read) {
+      if (step.response < 0) {
+        result_.fail("read 0x%05x: refused although allowed", read->address);
+      } else if (t->s_axil_rresp != step.response) {
+        result_.fail("read 0x%05x: rresp %d, expected %d", read->address, t->s_axil_rresp, step.response);
+      } else if (step.response == kOkay && t->s_axil_rdata != step.rdata) {
+        result_.fail("read 0x%05x: rdata 0x%08x, expected 0x%08x", read->address, t->s_axil_rdata,
+                     step.rdata);
+      } else if (step.response == kSlvErr && t->s_axil_rdata != 0) {
+        result_.fail("read 0x%05x: SLVERR with data 0x%08x", read->address, t->s_axil_rdata);
+      }
+      (step.response == kSlvErr ? slverr_count_ : okay_count_)++;
+    }
+    if (read_start) {
+      if (!step.imem_read_allowed) result_.fail("instruction memory read while not halted");
+      if (t->host_fetch_imem_address != ((read_start->address - 0x10000) >> 4)) {
+        result_.fail("instruction memory read at bundle %d", t->host_fetch_imem_address);
+      }
+    }
+    if (step.port_write.valid != port_write) {
+      result_.fail("cycle %llu: instruction memory write %d, expected %d", (unsigned long long)cycle_,
+                   port_write, step.port_write.valid);
+    } else if (port_write) {
+      if (t->host_fetch_imem_address != step.port_write.address) {
+        result_.fail("instruction memory write at bundle %d, expected %d", t->host_fetch_imem_address,
+                     step.port_write.address);
+      }
+      for (int w = 0; w < 4; w++) {
+        if (t->host_fetch_imem_wdata[w] != step.port_write.data[w]) {
+          result_.fail("instruction memory write word %d: 0x%08x, expected 0x%08x", w,
+                       t->host_fetch_imem_wdata[w], step.port_write.data[w]);
+        }
+      }
+    }
+
+    // transactions end with their response handshake
+    if (b_handshake_ && write_) write_.reset();
+    if (r_handshake_ && read_) read_.reset();
+    bvalid_prev_ = t->s_axil_bvalid;
+    rvalid_prev_ = t->s_axil_rvalid;
+  }
+
+  VerilatedContext* context_;
+  std::unique_ptr<Vfbd_host> top_;
+  std::mt19937 rng_;
+  Result result_;
+  Model model_;
+  Activity activity_;
+  CycleInputs inputs_;
+  uint64_t cycle_ = 0;
+
+  std::deque<Access> write_queue_;
+  std::deque<Access> read_queue_;
+  std::optional<Pending> write_;
+  std::optional<Pending> read_;
+  bool no_delay_ = false;
+  bool b_handshake_ = false;
+  bool r_handshake_ = false;
+  bool bvalid_prev_ = false;
+  bool rvalid_prev_ = false;
+  uint64_t okay_count_ = 0;
+  uint64_t slverr_count_ = 0;
+
+  int sync_ = 0;
+  bool core_halted_ = true;
+  bool core_running_ = false;
+  bool run_seen_ = false;
+  bool host_halt_seen_ = false;
+
+  bool port_valid_ = false;
+  bool port_write_ = false;
+  uint32_t port_address_ = 0;
+  std::array<uint32_t, 4> port_wdata_{};
+  bool fetch_rvalid_ = false;
+  std::array<uint32_t, 4> fetch_rdata_{};
+  std::map<uint32_t, std::array<uint32_t, 4>> fetch_memory_;
+};
+
+
+// test cases
+void read_all(Bench& bench) {
+  for (uint32_t offset : kNamedOffsets) bench.queue_read(offset);
+  for (uint32_t offset = 0x400; offset < 0x400 + 32 * kCoefSets; offset += 4) bench.queue_read(offset);
+}
+
+uint32_t random_rw_offset(std::mt19937& rng) {
+  static const std::vector<uint32_t> kRw = {CTRL,      START_PC,   IRQ_ENABLE,    SCRATCH,  IN_FORMAT,
+                                            LINE_WIDTH, WFL_THRESHOLD, OUT_WIDTH, MOD_BASE, MOD_SIZE};
+  if (rng() % 3 == 0) return 0x400 + (rng() % (32 * kCoefSets)) / 4 * 4;
+  uint32_t offset = kRw[rng() % kRw.size()];
+  return offset;
+}
+
+uint8_t random_strobe(std::mt19937& rng) { return (rng() % 3 == 0) ? (rng() & 0xf) : 0xf; }
+
+void case_reset_values(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().force_halted = true;
+  bench.system_reset(4);
+  read_all(bench);
+  bench.run_until_idle();
+}
+
+void case_read_write(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().force_halted = true;
+  auto& rng = bench.rng();
+  for (int i = 0; i < 600; i++) {
+    uint32_t offset = random_rw_offset(rng);
+    uint32_t data = rng();
+    // keep the core out of reset here, the reset paths have their own case
+    if (offset == CTRL) data &= ~0x7u;
+    bench.queue_write(offset, data, random_strobe(rng));
+    bench.queue_read(random_rw_offset(rng));
+  }
+  read_all(bench);
+  bench.run_until_idle();
+}
+
+void case_read_only(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().event_rate = 0.02;
+  auto& rng = bench.rng();
+  const uint64_t before = bench.responses(kSlvErr);
+  for (uint32_t offset : std::vector<uint32_t>{ID, PARAMS, STATUS, PC, CAUSE, ERROR_PC, CYCLE_LO, CYCLE_HI,
+                                              LINE_CYCLES, STREAM_STATUS}) {
+    bench.queue_write(offset, rng(), 0xf);
+    bench.queue_write(offset, 0, random_strobe(rng));
+  }
+  read_all(bench);
+  bench.run_until_idle();
+  if (bench.responses(kSlvErr) - before != 20) bench.result().fail("read-only writes answered OKAY");
+}
+
+void case_unmapped(Bench& bench) {
+  bench.activity() = Activity();
+  auto& rng = bench.rng();
+  const uint64_t before = bench.responses(kSlvErr);
+  int expected = 0;
+  for (uint32_t offset = 0; offset < 0x1000; offset += 4) {
+    const bool named = std::find(kNamedOffsets.begin(), kNamedOffsets.end(), offset) != kNamedOffsets.end();
+    if (named || is_coef(offset)) continue;
+    bench.queue_read(offset);
+    bench.queue_write(offset, rng(), 0xf);
+    expected += 2;
+  }
+  // data memory, atomic aliases, gamma window and holes of the map
+  for (uint32_t base : {0x20000u, 0x3fffcu, 0x40000u, 0x40ffcu, 0x41000u, 0x41ffcu, 0x50000u, 0x507fcu,
+                        0x01000u, 0x0fffcu, 0x18000u, 0x1fffcu, 0x42000u, 0x4fffcu, 0x50800u, 0xffffcu}) {
+    bench.queue_read(base);
+    bench.queue_write(base, rng(), 0xf);
+    expected += 2;
+  }
+  for (int i = 0; i < 40; i++) {
+    const uint32_t address = 0x20000 + (rng() % 0x20000) / 4 * 4;
+    bench.queue_read(address);
+    bench.queue_write(address, rng(), random_strobe(rng));
+    expected += 2;
+  }
+  read_all(bench);
+  bench.run_until_idle();
+  if (static_cast<int>(bench.responses(kSlvErr) - before) != expected) {
+    bench.result().fail("%llu SLVERR responses, expected %d",
+                        (unsigned long long)(bench.responses(kSlvErr) - before), expected);
+  }
+}
+
+void case_events(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().event_rate = 0.03;
+  auto& rng = bench.rng();
+  for (int i = 0; i < 300; i++) {
+    bench.queue_write(rng() % 2 ? IRQ_STATUS : ERROR_STATUS, rng(), random_strobe(rng));
+    bench.queue_write(IRQ_ENABLE, rng(), 0xf);
+    bench.queue_read(rng() % 2 ? IRQ_STATUS : ERROR_STATUS);
+    bench.queue_read(LINE_CYCLES);
+  }
+  bench.run_until_idle();
+
+  // an event in every cycle of a clearing write keeps its bit
+  bench.activity().event_rate = 1.0;
+  bench.queue_write(IRQ_STATUS, 0xffffffff, 0xf);
+  bench.queue_write(ERROR_STATUS, 0xffffffff, 0xf);
+  bench.run_until_idle();
+  bench.activity().event_rate = 0.0;
+  bench.queue_read(IRQ_STATUS);
+  bench.queue_read(ERROR_STATUS);
+  bench.run_until_idle();
+  if ((bench.model().irq_status & 0x47) != 0x47 || (bench.model().error_status & 3) != 3) {
+    bench.result().fail("status bits lost against a clear");
+  }
+  bench.queue_write(IRQ_STATUS, 0xffffffff, 0xf);
+  bench.queue_write(ERROR_STATUS, 0xffffffff, 0xf);
+  bench.queue_read(IRQ_STATUS);
+  bench.run_until_idle();
+}
+
+void case_irq(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().event_rate = 0.01;
+  auto& rng = bench.rng();
+  for (int i = 0; i < 200; i++) {
+    bench.queue_write(IRQ_ENABLE, rng() & 0xff, 0xf);
+    bench.queue_write(IRQ_STATUS, 1u << (rng() % 8), 0xf);
+  }
+  bench.run_until_idle();
+}
+
+void case_control(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().halt_rate = 0.02;
+  bench.activity().event_rate = 0.002;
+  auto& rng = bench.rng();
+  const std::vector<uint32_t> commands = {0x1, 0x2, 0x3, 0x4, 0x5, 0x0, 0x1, 0x8, 0x9, 0x0, 0x1, 0x2};
+  for (int round = 0; round < 40; round++) {
+    for (uint32_t command : commands) {
+      bench.queue_write(CTRL, command, rng() % 4 ? 0xf : (rng() & 0xf));
+      bench.queue_read(STATUS);
+      bench.queue_read(CAUSE);
+      bench.queue_read(ERROR_PC);
+      bench.queue_read(CTRL);
+    }
+  }
+  bench.queue_write(CTRL, 0, 0xf);
+  bench.run_until_idle();
+}
+
+void case_core_writes(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().csr_write_rate = 0.3;
+  auto& rng = bench.rng();
+  for (int i = 0; i < 500; i++) {
+    uint32_t offset = random_rw_offset(rng);
+    uint32_t data = rng();
+    if (offset == CTRL) data &= ~0x7u;
+    bench.queue_write(offset, data, random_strobe(rng));
+    bench.queue_read(offset);
+  }
+  bench.run_until_idle();
+
+  // the core writes the same register in every cycle of the host write
+  for (uint32_t offset : std::vector<uint32_t>{SCRATCH, WFL_THRESHOLD, OUT_WIDTH, MOD_BASE, MOD_SIZE, 0x400, 0x40c, 0x5f0}) {
+    bench.activity().csr_write_rate = 0.0;
+    bench.activity().core_write_offset = offset;
+    bench.activity().core_write_now = [](uint64_t) { return true; };
+    bench.queue_write(offset, 0x5a5a5a5a, 0xf);
+    bench.run_until_idle();
+    bench.activity().core_write_now = nullptr;
+    bench.queue_read(offset);
+    bench.run_until_idle();
+  }
+}
+
+void case_cycle_counter(Bench& bench) {
+  bench.activity() = Activity();
+  bench.run(2);
+  bench.preset_cycle(0x00000007fffffe80ull);
+  for (int i = 0; i < 60; i++) {
+    bench.queue_read(CYCLE_LO);
+    bench.queue_read(CYCLE_HI);
+    bench.queue_read(CYCLE_HI);
+  }
+  bench.run_until_idle();
+  if ((bench.model().cycle >> 32) != 8) bench.result().fail("counter did not carry during the case");
+}
+
+void case_line_cycles(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().event_rate = 0.02;
+  for (int i = 0; i < 300; i++) bench.queue_read(LINE_CYCLES);
+  bench.run_until_idle();
+}
+
+void imem_bundle(Bench& bench, uint32_t bundle, bool read_back) {
+  auto& rng = bench.rng();
+  const uint32_t base = 0x10000 + bundle * 16;
+  for (int word = 0; word < 4; word++) bench.queue_write(base + 4 * word, rng(), random_strobe(rng));
+  if (read_back) {
+    for (int word = 0; word < 4; word++) bench.queue_read(base + 4 * word);
+  }
+}
+
+void case_imem_halted(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().force_halted = true;
+  auto& rng = bench.rng();
+  for (uint32_t bundle : {0u, 1u, 2047u, 1024u}) imem_bundle(bench, bundle, true);
+  for (int i = 0; i < 40; i++) imem_bundle(bench, rng() % 2048, rng() % 2);
+  // staged words are used by the next word-3 write, whatever its bundle
+  bench.queue_write(0x10000 + 16 * 5, 0x11111111, 0xf);
+  bench.queue_write(0x10004 + 16 * 6, 0x22222222, 0xf);
+  bench.queue_write(0x1000c + 16 * 9, 0x33333333, 0xf);
+  for (int word = 0; word < 4; word++) bench.queue_read(0x10000 + 16 * 9 + 4 * word);
+  for (int i = 0; i < 30; i++) bench.queue_read(0x10000 + (rng() % 0x8000) / 4 * 4);
+  bench.run_until_idle();
+}
+
+void case_imem_running(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().force_running = true;
+  auto& rng = bench.rng();
+  const uint64_t before = bench.responses(kSlvErr);
+  for (int i = 0; i < 20; i++) {
+    bench.queue_write(0x10000 + (rng() % 0x8000) / 4 * 4, rng(), 0xf);
+    bench.queue_read(0x10000 + (rng() % 0x8000) / 4 * 4);
+  }
+  bench.queue_read(ERROR_STATUS);
+  bench.queue_read(IRQ_STATUS);
+  bench.run_until_idle();
+  if (bench.responses(kSlvErr) - before != 40) bench.result().fail("instruction memory open while running");
+}
+
+void case_imem_core_reset(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().force_halted = true;
+  auto& rng = bench.rng();
+  bench.queue_write(CTRL, 0x4, 0xf);
+  bench.run_until_idle();
+  for (int i = 0; i < 10; i++) {
+    bench.queue_write(0x10000 + (rng() % 0x8000) / 4 * 4, rng(), 0xf);
+    bench.queue_read(0x10000 + (rng() % 0x8000) / 4 * 4);
+    bench.queue_read(STATUS);
+  }
+  bench.run_until_idle();
+  bench.queue_write(CTRL, 0x0, 0xf);
+  for (int i = 0; i < 6; i++) {
+    bench.queue_read(STATUS);
+    bench.queue_read(0x10000 + (rng() % 0x8000) / 4 * 4);
+  }
+  bench.run_until_idle();
+}
+
+void case_imem_with_runs(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().halt_rate = 0.05;
+  auto& rng = bench.rng();
+  for (int i = 0; i < 200; i++) {
+    if (rng() % 3 == 0) bench.queue_write(CTRL, 1, 0xf);
+    bench.queue_write(0x10000 + (rng() % 0x8000) / 4 * 4, rng(), 0xf);
+    bench.queue_read(0x10000 + (rng() % 0x8000) / 4 * 4);
+  }
+  bench.run_until_idle();
+}
+
+void case_reset_in_traffic(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().event_rate = 0.02;
+  bench.activity().csr_write_rate = 0.2;
+  auto& rng = bench.rng();
+  for (int round = 0; round < 5; round++) {
+    for (int i = 0; i < 50; i++) {
+      bench.queue_write(random_rw_offset(rng), rng() & ~0x7u, random_strobe(rng));
+      bench.queue_read(random_rw_offset(rng));
+    }
+    bench.run(60 + rng() % 40);
+    bench.system_reset(2 + rng() % 3);
+    // an access in the first cycle after the reset
+    bench.set_no_delay(true);
+    bench.queue_write(SCRATCH, 0x1234abcd, 0xf);
+    bench.queue_read(SCRATCH);
+    bench.queue_read(ID);
+    bench.run_until_idle();
+    bench.set_no_delay(false);
+  }
+}
+
+void case_soak(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().event_rate = 0.01;
+  bench.activity().csr_write_rate = 0.1;
+  bench.activity().halt_rate = 0.01;
+  auto& rng = bench.rng();
+  for (int i = 0; i < 3000; i++) {
+    const uint32_t pick = rng() % 10;
+    uint32_t address;
+    if (pick < 5) {
+      address = random_rw_offset(rng);
+    } else if (pick < 7) {
+      address = (rng() % 0x1000) / 4 * 4;
+    } else if (pick < 9) {
+      address = 0x10000 + (rng() % 0x8000) / 4 * 4;
+    } else {
+      address = (rng() % 0x100000) / 4 * 4;
+    }
+    uint32_t data = rng();
+    if ((address & 0xfffff) == CTRL && rng() % 4) data &= ~0x4u;
+    bench.queue_write(address, data, random_strobe(rng));
+    bench.queue_read(rng() % 2 ? address : random_rw_offset(rng));
+  }
+  bench.queue_write(CTRL, 0, 0xf);
+  bench.run_until_idle();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  Bench bench(context.get());
+
+  int passed = 0;
+  int failed = 0;
+  const std::vector<std::pair<std::string, std::function<void(Bench&)>>> cases = {
+      {"reset values", case_reset_values},
+      {"read-write registers and wstrb", case_read_write},
+      {"read-only registers", case_read_only},
+      {"unmapped addresses", case_unmapped},
+      {"status events and write-one-to-clear", case_events},
+      {"interrupt", case_irq},
+      {"run, halt and soft resets", case_control},
+      {"core writes and same-cycle writes", case_core_writes},
+      {"cycle counter latch", case_cycle_counter},
+      {"line cycles", case_line_cycles},
+      {"instruction memory while halted", case_imem_halted},
+      {"instruction memory while running", case_imem_running},
+      {"instruction memory in core reset", case_imem_core_reset},
+      {"instruction memory around run commands", case_imem_with_runs},
+      {"system reset in traffic", case_reset_in_traffic},
+      {"random soak", case_soak},
+  };
+
+  bench.activity().force_halted = true;
+  bench.system_reset(4);
+  for (const auto& [name, run] : cases) {
+    bench.result().begin(name);
+    run(bench);
+    const bool ok = bench.result().passed();
+    std::printf("- %s %s\n", ok ? "pass" : "FAIL", name.c_str());
+    (ok ? passed : failed)++;
+  }
+
+  std::printf("host LANES=%d WIN_ROWS=%d MAX_LINE=%d: %d passed, %d failed\n", kLanes, kWinRows, kMaxLine,
+              passed, failed);
+  const bool assertion_failed = context->gotError();
+  if (assertion_failed) std::printf("host: assertion failures reported\n");
+  return (failed == 0 && !assertion_failed) ? 0 : 1;
+}

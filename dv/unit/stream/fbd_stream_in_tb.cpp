@@ -1,0 +1,797 @@
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vfbd_stream_in.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kLanes = TB_LANES;
+constexpr int kContainers = 8;
+constexpr int kFifoDepth = 64;
+constexpr int kMaxReported = 8;
+constexpr uint64_t kCycleLimit = 100000;
+
+struct Beat {
+  uint16_t data[kContainers];
+  bool last = false;
+  bool user = false;
+};
+
+// expected groups, built from the beat list by the rules of the reference manual
+struct Group {
+  std::vector<std::vector<uint16_t>> components;
+  bool frame_start = false;
+  int beats = 0;
+  bool has_last = false;
+};
+
+struct BeatOutcome {
+  bool kept = false;
+  bool line_short = false;
+  bool line_long = false;
+};
+
+class Framer {
+ public:
+  Framer(int components, int width) : components_(components), width_(width) {
+    line_beats_ = (width_ * components_ + kContainers - 1) / kContainers;
+  }
+
+  BeatOutcome feed(const Beat& beat) {
+    BeatOutcome outcome;
+    if (discarding_) {
+      if (beat.user) {
+        discarding_ = false;
+      } else {
+        if (beat.last) discarding_ = false;
+        return outcome;
+      }
+    }
+    if (beat.user && in_line_) {
+      outcome.line_short = true;
+      finish_line();
+    }
+    if (!in_line_) {
+      in_line_ = true;
+      line_.clear();
+      line_user_ = beat.user;
+      line_last_index_ = -1;
+    }
+    outcome.kept = true;
+    line_.push_back(beat);
+    if (beat.last) {
+      line_last_index_ = static_cast<int>(line_.size()) - 1;
+      if (static_cast<int>(line_.size()) < line_beats_) outcome.line_short = true;
+      finish_line();
+    } else if (static_cast<int>(line_.size()) == line_beats_) {
+      outcome.line_long = true;
+      finish_line();
+      discarding_ = true;
+    }
+    return outcome;
+  }
+
+  std::deque<Group>& groups() { return groups_; }
+
+ private:
+  void finish_line() {
+    in_line_ = false;
+    const int group_containers = kLanes * components_;
+    const int group_beats = group_containers / kContainers;
+    const int groups = (width_ + kLanes - 1) / kLanes;
+    for (int g = 0; g < groups; g++) {
+      Group group;
+      group.frame_start = (g == 0) && line_user_;
+      group.components.assign(components_, std::vector<uint16_t>(kLanes, 0));
+      for (int lane = 0; lane < kLanes; lane++) {
+        const int pixel = g * kLanes + lane;
+        if (pixel >= width_) continue;
+        for (int k = 0; k < components_; k++) {
+          const int container = pixel * components_ + k;
+          const int beat = container / kContainers;
+          if (beat < static_cast<int>(line_.size())) {
+            group.components[k][lane] = line_[beat].data[container % kContainers];
+          }
+        }
+      }
+      const int first = g * group_beats;
+      const int received = static_cast<int>(line_.size());
+      group.beats = std::max(0, std::min(received, first + group_beats) - first);
+      group.has_last = line_last_index_ >= first && line_last_index_ < first + group_beats;
+      groups_.push_back(group);
+    }
+  }
+
+  int components_;
+  int width_;
+  int line_beats_;
+  bool in_line_ = false;
+  bool discarding_ = false;
+  bool line_user_ = false;
+  int line_last_index_ = -1;
+  std::vector<Beat> line_;
+  std::deque<Group> groups_;
+};
+
+// stimulus streams
+enum class LineKind { Normal, Short, Long, LongNoLast, MissingLast, UserMidLine };
+
+class StreamBuilder {
+ public:
+  StreamBuilder(std::mt19937& rng, int components, int width)
+      : rng_(rng), components_(components), width_(width) {
+    line_beats_ = (width_ * components_ + kContainers - 1) / kContainers;
+  }
+
+  void line(LineKind kind, bool frame_start) {
+    int count = line_beats_;
+    bool last_at_end = true;
+    switch (kind) {
+      case LineKind::Normal:
+        break;
+      case LineKind::Short:
+        count = 1 + static_cast<int>(rng_() % std::max(1, line_beats_ - 1));
+        count = std::min(count, line_beats_ - 1);
+        count = std::max(count, 1);
+        break;
+      case LineKind::Long:
+        count = line_beats_ + 1 + static_cast<int>(rng_() % 5);
+        break;
+      case LineKind::LongNoLast:
+        count = line_beats_ + 1 + static_cast<int>(rng_() % 5);
+        last_at_end = false;
+        break;
+      case LineKind::MissingLast:
+        last_at_end = false;
+        break;
+      case LineKind::UserMidLine:
+        count = std::max(1, static_cast<int>(rng_() % std::max(1, line_beats_ - 1)));
+        last_at_end = false;
+        break;
+    }
+    for (int i = 0; i < count; i++) {
+      Beat beat;
+      for (auto& value : beat.data) value = static_cast<uint16_t>(rng_());
+      beat.user = frame_start && i == 0;
+      beat.last = last_at_end && i == count - 1;
+      beats_.push_back(beat);
+    }
+  }
+
+  void garbage(int count) {
+    for (int i = 0; i < count; i++) {
+      Beat beat;
+      for (auto& value : beat.data) value = static_cast<uint16_t>(rng_());
+      beat.last = (rng_() % 4) == 0;
+      beats_.push_back(beat);
+    }
+  }
+
+  void frame(int lines) {
+    for (int l = 0; l < lines; l++) line(LineKind::Normal, l == 0);
+  }
+
+  std::vector<Beat>& beats() { return beats_; }
+  int line_beats() const { return line_beats_; }
+
+ private:
+  std::mt19937& rng_;
+  int components_;
+  int width_;
+  int line_beats_;
+  std::vector<Beat> beats_;
+};
+
+struct Scenario {
+  std::string name;
+  int components = 1;
+  int in_format = 1;
+  int width = kLanes;
+  int threshold = 0;
+  std::vector<Beat> beats;
+  double source_rate = 0.7;
+  double pop_rate = 0.7;
+  std::vector<int> wff_after_pops;
+  int wff_delay = 0;
+  bool wfl_gate = false;
+  int groups_per_line = 1;
+  int reset_after_cycles = -1;
+};
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext* context)
+      : context_(context), top_(std::make_unique<Vfbd_stream_in>(context)) {
+    // start high so the reset sees a falling edge
+    top_->clk = 0;
+    top_->rst_n = 1;
+    idle();
+    top_->eval();
+    top_->rst_n = 0;
+    top_->eval();
+  }
+
+  ~Bench() { top_->final(); }
+
+  Vfbd_stream_in* top() { return top_.get(); }
+
+  void idle() {
+    top_->s_axis_tvalid = 0;
+    top_->s_axis_tlast = 0;
+    top_->s_axis_tuser = 0;
+    for (int w = 0; w < 4; w++) top_->s_axis_tdata[w] = 0;
+    top_->scalar_stream_in_pop_e = 0;
+    top_->scalar_stream_in_wff_wait = 0;
+  }
+
+  void drive_beat(const Beat& beat) {
+    top_->s_axis_tvalid = 1;
+    for (int w = 0; w < 4; w++) {
+      top_->s_axis_tdata[w] =
+          static_cast<uint32_t>(beat.data[2 * w]) | (static_cast<uint32_t>(beat.data[2 * w + 1]) << 16);
+    }
+    top_->s_axis_tlast = beat.last;
+    top_->s_axis_tuser = beat.user;
+  }
+
+  uint16_t pop_lane(int lane) const {
+    const uint32_t word = top_->stream_in_scalar_pop_data[lane / 2];
+    return static_cast<uint16_t>((lane % 2) ? (word >> 16) : word);
+  }
+
+  void tick() {
+    top_->clk = 1;
+    context_->timeInc(1);
+    top_->eval();
+    top_->clk = 0;
+    context_->timeInc(1);
+    top_->eval();
+    cycle_++;
+  }
+
+  void reset(int cycles) {
+    top_->rst_n = 0;
+    idle();
+    top_->eval();
+    for (int i = 0; i < cycles; i++) tick();
+    top_->rst_n = 1;
+    top_->eval();
+  }
+
+  uint64_t cycle() const { return cycle_; }
+
+ private:
+  VerilatedContext* context_;
+  std::unique_ptr<Vfbd_stream_in> top_;
+  uint64_t cycle_ = 0;
+};
+
+class Result {
+ public:
+  explicit Result(std::string name) : name_(std::move(name)) {}
+
+  template <typename... Args>
+  void fail(const char* format, Args... args) {
+    if (errors_ < kMaxReported) {
+      std::printf("stream_in LANES=%d %s: error: ", kLanes, name_.c_str());
+      std::printf(format, args...);
+      std::printf("\n");
+    }
+    errors_++;
+  }
+
+  bool passed() const { return errors_ == 0; }
+
+ private:
+  std::string name_;
+  int errors_ = 0;
+};
+
+// one scenario against the model, true when nothing mismatched
+bool run_scenario(Bench& bench, const Scenario& scenario, uint32_t seed, int* pop_stalls = nullptr) {
+  Result result(scenario.name);
+  std::mt19937 rng(seed);
+  auto* top = bench.top();
+
+  top->host_stream_in_components = scenario.in_format;
+  top->host_stream_in_line_width = scenario.width;
+  top->host_stream_in_wfl_threshold = scenario.threshold;
+  bench.reset(3);
+
+  Framer framer(scenario.components, scenario.width);
+  std::vector<BeatOutcome> outcomes;
+  for (const auto& beat : scenario.beats) outcomes.push_back(framer.feed(beat));
+  std::deque<Group>& expected = framer.groups();
+  const size_t total_groups = expected.size();
+
+  size_t next_beat = 0;
+  bool offering = false;
+  int component = 0;
+  size_t groups_released = 0;
+  size_t groups_popped = 0;
+  int held = 0;
+  int held_last = 0;
+  int pending_held = 0;
+  int pending_held_last = 0;
+  bool last_cycle_short = false;
+  bool last_cycle_long = false;
+  bool wff_active = false;
+  size_t next_wff = 0;
+  int wff_wait_cycles = -1;
+  int wfl_skip = 2;
+  bool line_open = !scenario.wfl_gate;
+  int line_groups_left = scenario.groups_per_line;
+
+  const uint64_t start = bench.cycle();
+  while (groups_released < total_groups) {
+    if (bench.cycle() - start > kCycleLimit) {
+      result.fail("time-out with %zu of %zu groups released", groups_released, total_groups);
+      break;
+    }
+
+    // source with random gaps, an offered beat is held until accepted
+    if (!offering && next_beat < scenario.beats.size() &&
+        std::uniform_real_distribution<double>(0, 1)(rng) < scenario.source_rate) {
+      offering = true;
+    }
+    if (offering) {
+      bench.drive_beat(scenario.beats[next_beat]);
+    } else {
+      top->s_axis_tvalid = 0;
+      top->s_axis_tlast = rng() & 1;
+      top->s_axis_tuser = rng() & 1;
+    }
+
+    // core side: wff, wfl gate and pops
+    top->eval();
+    top->scalar_stream_in_pop_e = 0;
+    top->scalar_stream_in_wff_wait = 0;
+    bool released_now = false;
+    // the core may idle before a wff, so that whole groups are waiting
+    if (!wff_active && wff_wait_cycles < 0 && next_wff < scenario.wff_after_pops.size() &&
+        groups_popped >= static_cast<size_t>(scenario.wff_after_pops[next_wff])) {
+      wff_wait_cycles = scenario.wff_delay;
+      next_wff++;
+    }
+    if (wff_wait_cycles == 0) {
+      wff_active = true;
+    }
+    if (wff_wait_cycles >= 0) wff_wait_cycles--;
+    if (wff_wait_cycles >= 0) {
+      // idle before the wff
+    } else if (wff_active) {
+      top->scalar_stream_in_wff_wait = 1;
+      top->eval();
+      if (top->stream_in_scalar_wff_ready) {
+        wff_active = false;
+        released_now = true;
+        while (!expected.empty() && !expected.front().frame_start) {
+          held -= expected.front().beats;
+          held_last -= expected.front().has_last ? 1 : 0;
+          expected.pop_front();
+          groups_released++;
+          component = 0;
+        }
+        if (expected.empty()) result.fail("wff released with no frame start left");
+        wfl_skip = 2;
+      }
+    } else if (!line_open) {
+      if (top->stream_in_scalar_wfl_ready) {
+        line_open = true;
+        line_groups_left = scenario.groups_per_line;
+      }
+    } else if (top->stream_in_scalar_pop_ready &&
+               std::uniform_real_distribution<double>(0, 1)(rng) < scenario.pop_rate) {
+      top->scalar_stream_in_pop_e = 1;
+    } else if (pop_stalls && !top->stream_in_scalar_pop_ready) {
+      (*pop_stalls)++;
+    }
+    top->eval();
+
+    // checks on this cycle's outputs
+    if (top->stream_in_host_line_short != last_cycle_short) {
+      result.fail("cycle %llu: line_short %d, expected %d", (unsigned long long)bench.cycle(),
+                  top->stream_in_host_line_short, last_cycle_short);
+    }
+    if (top->stream_in_host_line_long != last_cycle_long) {
+      result.fail("cycle %llu: line_long %d, expected %d", (unsigned long long)bench.cycle(),
+                  top->stream_in_host_line_long, last_cycle_long);
+    }
+    if (wfl_skip > 0) {
+      wfl_skip--;
+    } else if (!wff_active && !released_now) {
+      const bool expect_wfl = held >= scenario.threshold || held_last > 0;
+      if (top->stream_in_scalar_wfl_ready != expect_wfl) {
+        result.fail("cycle %llu: wfl_ready %d, expected %d (held %d, tlast beats %d)",
+                    (unsigned long long)bench.cycle(), top->stream_in_scalar_wfl_ready, expect_wfl,
+                    held, held_last);
+      }
+    }
+    if (top->stream_in_host_fifo_count > kFifoDepth) {
+      result.fail("fifo count %d", top->stream_in_host_fifo_count);
+    }
+
+    if (top->scalar_stream_in_pop_e) {
+      if (expected.empty()) {
+        result.fail("pop with no group expected");
+      } else {
+        const Group& group = expected.front();
+        if (top->stream_in_scalar_pop_frame_start != group.frame_start) {
+          result.fail("group %zu: frame_start %d, expected %d", groups_released,
+                      top->stream_in_scalar_pop_frame_start, group.frame_start);
+        }
+        for (int lane = 0; lane < kLanes; lane++) {
+          if (bench.pop_lane(lane) != group.components[component][lane]) {
+            result.fail("group %zu component %d lane %d: 0x%04x, expected 0x%04x", groups_released,
+                        component, lane, bench.pop_lane(lane), group.components[component][lane]);
+            break;
+          }
+        }
+        component++;
+        if (component == scenario.components) {
+          component = 0;
+          pending_held -= group.beats;
+          pending_held_last -= group.has_last ? 1 : 0;
+          expected.pop_front();
+          groups_released++;
+          groups_popped++;
+          if (scenario.wfl_gate && --line_groups_left == 0) line_open = false;
+        }
+      }
+    }
+
+    // input handshake
+    last_cycle_short = false;
+    last_cycle_long = false;
+    if (offering && top->s_axis_tready) {
+      const BeatOutcome& outcome = outcomes[next_beat];
+      last_cycle_short = outcome.line_short;
+      last_cycle_long = outcome.line_long;
+      if (outcome.kept) {
+        pending_held++;
+        if (scenario.beats[next_beat].last) pending_held_last++;
+      }
+      next_beat++;
+      offering = false;
+    }
+
+    bench.tick();
+    held += pending_held;
+    held_last += pending_held_last;
+    pending_held = 0;
+    pending_held_last = 0;
+  }
+  bench.idle();
+  return result.passed();
+}
+
+Scenario clean_scenario(std::mt19937& rng, int components, int width) {
+  Scenario scenario;
+  scenario.name = "clean C=" + std::to_string(components) + " W=" + std::to_string(width);
+  scenario.components = components;
+  scenario.in_format = components;
+  scenario.width = width;
+  scenario.threshold = static_cast<int>(rng() % 128);
+  StreamBuilder builder(rng, components, width);
+  builder.frame(3);
+  builder.frame(2);
+  scenario.beats = builder.beats();
+  return scenario;
+}
+
+Scenario error_scenario(std::mt19937& rng, int components, int width) {
+  Scenario scenario;
+  scenario.name = "errors C=" + std::to_string(components) + " W=" + std::to_string(width);
+  scenario.components = components;
+  scenario.in_format = components;
+  scenario.width = width;
+  scenario.threshold = static_cast<int>(rng() % 128);
+  scenario.source_rate = 0.5;
+  scenario.pop_rate = 0.5;
+  StreamBuilder builder(rng, components, width);
+  builder.line(LineKind::Normal, true);
+  builder.line(LineKind::Short, false);
+  builder.line(LineKind::Long, false);
+  builder.line(LineKind::Normal, false);
+  builder.line(LineKind::UserMidLine, false);
+  builder.line(LineKind::Normal, true);
+  builder.line(LineKind::MissingLast, false);
+  builder.line(LineKind::Normal, false);
+  builder.line(LineKind::Normal, false);
+  builder.line(LineKind::LongNoLast, false);
+  builder.line(LineKind::Short, true);
+  builder.line(LineKind::Normal, false);
+  scenario.beats = builder.beats();
+  return scenario;
+}
+
+Scenario wff_scenario(std::mt19937& rng, int components, int width) {
+  Scenario scenario;
+  scenario.name = "wff C=" + std::to_string(components) + " W=" + std::to_string(width);
+  scenario.components = components;
+  scenario.in_format = components;
+  scenario.width = width;
+  scenario.threshold = static_cast<int>(rng() % 128);
+  StreamBuilder builder(rng, components, width);
+  const int groups_per_line = (width + kLanes - 1) / kLanes;
+  builder.garbage(37);
+  builder.frame(2);
+  builder.line(LineKind::Normal, false);
+  builder.garbage(5);
+  builder.frame(2);
+  builder.frame(1);
+  scenario.beats = builder.beats();
+  // first wff discards the garbage, the second lands inside a frame, the third on a frame start
+  scenario.wff_after_pops = {0, groups_per_line + 1, 3 * groups_per_line + 1};
+  return scenario;
+}
+
+Scenario wfl_scenario(std::mt19937& rng, int components, int width) {
+  Scenario scenario;
+  scenario.name = "wfl gate C=" + std::to_string(components) + " W=" + std::to_string(width);
+  scenario.components = components;
+  scenario.in_format = components;
+  scenario.width = width;
+  scenario.wfl_gate = true;
+  scenario.groups_per_line = (width + kLanes - 1) / kLanes;
+  scenario.source_rate = 0.3;
+  scenario.pop_rate = 1.0;
+  StreamBuilder builder(rng, components, width);
+  scenario.threshold = std::min(100, builder.line_beats() + 3);
+  builder.frame(4);
+  scenario.beats = builder.beats();
+  return scenario;
+}
+
+// 4K60 reference rate: 12 beats per 19.4 cycles in, one group of three pops every 19 cycles out
+bool run_rate_test(Bench& bench, int threshold, int* stalls_out) {
+  Result result("rate threshold=" + std::to_string(threshold));
+  auto* top = bench.top();
+  constexpr int kComponents = 3;
+  constexpr int kWidth = 3840;
+  constexpr int kLinePeriod = 2666;
+  constexpr int kLines = 3;
+  constexpr double kCyclesPerBeat = 19.4 / 12.0;
+  const int beats_per_line = kWidth * kComponents / kContainers;
+  const int groups_per_line = kWidth / kLanes;
+
+  top->host_stream_in_components = kComponents;
+  top->host_stream_in_line_width = kWidth;
+  top->host_stream_in_wfl_threshold = threshold;
+  bench.reset(3);
+
+  std::mt19937 rng(99);
+  StreamBuilder builder(rng, kComponents, kWidth);
+  builder.frame(kLines);
+  const auto& beats = builder.beats();
+  Framer framer(kComponents, kWidth);
+  for (const auto& beat : beats) framer.feed(beat);
+  auto& expected = framer.groups();
+
+  const uint64_t start = bench.cycle();
+  size_t next_beat = 0;
+  int stalls = 0;
+  int peak = 0;
+  for (int line = 0; line < kLines && result.passed(); line++) {
+    bool released = false;
+    uint64_t release = 0;
+    int group = 0;
+    int component = 0;
+    uint64_t next_pop = 0;
+    while (group < groups_per_line) {
+      if (bench.cycle() - start > static_cast<uint64_t>(kLinePeriod) * (kLines + 2)) {
+        result.fail("time-out in line %d", line);
+        break;
+      }
+      const size_t line_beat = next_beat - static_cast<size_t>(line) * beats_per_line;
+      const uint64_t due = start + static_cast<uint64_t>(line) * kLinePeriod +
+                           static_cast<uint64_t>(line_beat * kCyclesPerBeat + 0.999);
+      if (next_beat < beats.size() && line_beat < static_cast<size_t>(beats_per_line) &&
+          bench.cycle() >= due) {
+        bench.drive_beat(beats[next_beat]);
+      } else {
+        top->s_axis_tvalid = 0;
+      }
+      top->scalar_stream_in_pop_e = 0;
+      top->eval();
+      if (!released) {
+        if (top->stream_in_scalar_wfl_ready) {
+          released = true;
+          release = bench.cycle();
+          next_pop = release + 1;
+        }
+      } else if (bench.cycle() >= next_pop) {
+        if (top->stream_in_scalar_pop_ready) {
+          top->scalar_stream_in_pop_e = 1;
+          top->eval();
+          const Group& expect = expected.front();
+          for (int lane = 0; lane < kLanes; lane++) {
+            if (bench.pop_lane(lane) != expect.components[component][lane]) {
+              result.fail("line %d group %d: data mismatch in lane %d", line, group, lane);
+              break;
+            }
+          }
+          component++;
+          if (component == kComponents) {
+            component = 0;
+            expected.pop_front();
+            group++;
+            next_pop = release + 1 + static_cast<uint64_t>(group) * 19 + stalls;
+          } else {
+            next_pop += 6;
+          }
+        } else {
+          stalls++;
+          next_pop++;
+        }
+      }
+      if (top->s_axis_tvalid && top->s_axis_tready) next_beat++;
+      peak = std::max(peak, static_cast<int>(top->stream_in_host_fifo_count));
+      bench.tick();
+    }
+  }
+  std::printf("- rate threshold %d: %d pop stall cycles after release, fifo peak %d beats\n", threshold,
+              stalls, peak);
+  *stalls_out = stalls;
+  bench.idle();
+  return result.passed();
+}
+
+// core soft reset with beats and groups in flight, then a beat offered in the first cycle after it
+bool run_reset_test(Bench& bench, std::mt19937& rng) {
+  Result result("reset in traffic");
+  auto* top = bench.top();
+  constexpr int kComponents = 2;
+  const int width = 3 * kLanes + 3;
+  top->host_stream_in_components = kComponents;
+  top->host_stream_in_line_width = width;
+  top->host_stream_in_wfl_threshold = 10;
+  bench.reset(2);
+
+  StreamBuilder builder(rng, kComponents, width);
+  builder.frame(2);
+  const auto beats = builder.beats();
+  size_t next = 0;
+  for (int cycle = 0; cycle < 60; cycle++) {
+    bench.drive_beat(beats[next % beats.size()]);
+    top->eval();
+    if (top->s_axis_tready) next++;
+    bench.tick();
+  }
+  if (top->stream_in_host_fifo_count == 0) result.fail("fifo empty before the reset");
+
+  // reset held with the source still offering
+  top->rst_n = 0;
+  bench.drive_beat(beats[0]);
+  top->eval();
+  for (int cycle = 0; cycle < 4; cycle++) {
+    if (top->s_axis_tready) result.fail("tready high in reset");
+    if (top->stream_in_scalar_pop_ready) result.fail("pop_ready high in reset");
+    if (top->stream_in_host_fifo_count != 0) result.fail("fifo not empty in reset");
+    bench.tick();
+  }
+  top->rst_n = 1;
+  top->eval();
+  bench.idle();
+
+  Scenario scenario = clean_scenario(rng, kComponents, width);
+  scenario.name = "after reset";
+  scenario.source_rate = 1.0;
+  // drive straight on, without another reset, from the first cycle after release
+  top->host_stream_in_components = scenario.in_format;
+  top->host_stream_in_line_width = scenario.width;
+  top->host_stream_in_wfl_threshold = scenario.threshold;
+  Framer framer(scenario.components, scenario.width);
+  for (const auto& beat : scenario.beats) framer.feed(beat);
+  auto& expected = framer.groups();
+  size_t beat = 0;
+  int component = 0;
+  uint64_t limit = bench.cycle() + 20000;
+  while (!expected.empty() && bench.cycle() < limit) {
+    if (beat < scenario.beats.size()) {
+      bench.drive_beat(scenario.beats[beat]);
+    } else {
+      top->s_axis_tvalid = 0;
+    }
+    top->scalar_stream_in_pop_e = 0;
+    top->eval();
+    if (top->stream_in_scalar_pop_ready) {
+      top->scalar_stream_in_pop_e = 1;
+      top->eval();
+      for (int lane = 0; lane < kLanes; lane++) {
+        if (bench.pop_lane(lane) != expected.front().components[component][lane]) {
+          result.fail("after reset: mismatch in lane %d", lane);
+          break;
+        }
+      }
+      if (++component == kComponents) {
+        component = 0;
+        expected.pop_front();
+      }
+    }
+    if (top->s_axis_tvalid && top->s_axis_tready) beat++;
+    bench.tick();
+  }
+  if (!expected.empty()) result.fail("after reset: %zu groups never arrived", expected.size());
+  bench.idle();
+  return result.passed();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  Bench bench(context.get());
+  std::mt19937 rng(1234 + kLanes);
+
+  int passed = 0;
+  int failed = 0;
+  auto record = [&](bool ok, const std::string& name) {
+    std::printf("- %s %s\n", ok ? "pass" : "FAIL", name.c_str());
+    (ok ? passed : failed)++;
+  };
+
+  std::vector<int> widths = {kLanes, 2 * kLanes + 1, 3 * kLanes + 5, 5 * kLanes - 3};
+  uint32_t seed = 1;
+  for (int components = 1; components <= 4; components++) {
+    for (int width : widths) {
+      Scenario scenario = clean_scenario(rng, components, width);
+      record(run_scenario(bench, scenario, seed++), scenario.name);
+    }
+    for (int width : {2 * kLanes + 3, 4 * kLanes}) {
+      Scenario scenario = error_scenario(rng, components, width);
+      record(run_scenario(bench, scenario, seed++), scenario.name);
+    }
+    Scenario wff = wff_scenario(rng, components, 3 * kLanes - 1);
+    record(run_scenario(bench, wff, seed++), wff.name);
+    Scenario waiting = wff_scenario(rng, components, 2 * kLanes + 2);
+    waiting.wff_delay = 80;
+    waiting.source_rate = 1.0;
+    waiting.name = "wff with groups waiting C=" + std::to_string(components);
+    record(run_scenario(bench, waiting, seed++), waiting.name);
+    Scenario wfl = wfl_scenario(rng, components, 2 * kLanes + 7);
+    record(run_scenario(bench, wfl, seed++), wfl.name);
+  }
+
+  // codes 0 and 5 to 7 act as one component
+  for (int code : {0, 5, 6, 7}) {
+    Scenario scenario = clean_scenario(rng, 1, 2 * kLanes + 1);
+    scenario.in_format = code;
+    scenario.name = "format code " + std::to_string(code);
+    record(run_scenario(bench, scenario, seed++), scenario.name);
+  }
+
+  // long random mix, back-to-back pops and source at full rate
+  for (int components = 1; components <= 4; components++) {
+    Scenario scenario = error_scenario(rng, components, 7 * kLanes + 9);
+    scenario.source_rate = 1.0;
+    scenario.pop_rate = 1.0;
+    scenario.name = "full rate C=" + std::to_string(components);
+    record(run_scenario(bench, scenario, seed++), scenario.name);
+  }
+
+  record(run_reset_test(bench, rng), "reset in traffic");
+
+  if (kLanes == 32) {
+    for (int threshold : {42, 48}) {
+      int stalls = 0;
+      const bool ok = run_rate_test(bench, threshold, &stalls);
+      record(ok && stalls == 0, "4K60 rate, threshold " + std::to_string(threshold) + ", no pop stall");
+    }
+  }
+
+  std::printf("stream_in LANES=%d: %d passed, %d failed\n", kLanes, passed, failed);
+  const bool assertion_failed = context->gotError();
+  if (assertion_failed) std::printf("stream_in LANES=%d: assertion failures reported\n", kLanes);
+  return (failed == 0 && !assertion_failed) ? 0 : 1;
+}

@@ -1,0 +1,223 @@
+module fbd_host
+  import fbd_pkg::*;
+#(
+    parameter int unsigned LANES = LANES_DEFAULT,
+    parameter int unsigned WIN_ROWS = WIN_ROWS_DEFAULT,
+    parameter int unsigned MAX_LINE = MAX_LINE_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic core_rst_n,
+
+    input  logic [  AXIL_ADDR_BITS-1:0] s_axil_awaddr,
+    input  logic [                 2:0] s_axil_awprot,
+    input  logic                        s_axil_awvalid,
+    output logic                        s_axil_awready,
+    input  logic [  AXIL_DATA_BITS-1:0] s_axil_wdata,
+    input  logic [AXIL_DATA_BITS/8-1:0] s_axil_wstrb,
+    input  logic                        s_axil_wvalid,
+    output logic                        s_axil_wready,
+    output logic [                 1:0] s_axil_bresp,
+    output logic                        s_axil_bvalid,
+    input  logic                        s_axil_bready,
+    input  logic [  AXIL_ADDR_BITS-1:0] s_axil_araddr,
+    input  logic [                 2:0] s_axil_arprot,
+    input  logic                        s_axil_arvalid,
+    output logic                        s_axil_arready,
+    output logic [  AXIL_DATA_BITS-1:0] s_axil_rdata,
+    output logic [                 1:0] s_axil_rresp,
+    output logic                        s_axil_rvalid,
+    input  logic                        s_axil_rready,
+
+    output logic irq,
+
+    output logic                                   host_core_reset,
+    output logic                                   host_scalar_run,
+    output logic                                   host_scalar_halt,
+    output logic [                    PC_BITS-1:0] host_scalar_start_pc,
+    output logic [                  SREG_BITS-1:0] host_scalar_mod_base,
+    output logic [                  SREG_BITS-1:0] host_scalar_mod_size,
+    output logic [                  SREG_BITS-1:0] host_scalar_csr_rdata,
+    output logic [COEF_SETS*$bits(coef_set_t)-1:0] host_vector_coef,
+    output logic [                           13:0] host_window_line_width,
+    output logic [                            2:0] host_stream_in_components,
+    output logic [                           13:0] host_stream_in_line_width,
+    output logic [                            6:0] host_stream_in_wfl_threshold,
+    output logic [                           15:0] host_stream_out_width,
+
+    output logic                   host_fetch_imem_valid,
+    output logic                   host_fetch_imem_write,
+    output logic [    PC_BITS-1:0] host_fetch_imem_address,
+    output logic [BUNDLE_BITS-1:0] host_fetch_imem_wdata,
+    input  logic                   fetch_host_imem_rvalid,
+    input  logic [BUNDLE_BITS-1:0] fetch_host_imem_rdata,
+
+    input logic   [         11:0] scalar_host_csr_raddr,
+    input logic                   scalar_host_csr_write,
+    input logic   [         11:0] scalar_host_csr_waddr,
+    input logic   [SREG_BITS-1:0] scalar_host_csr_wdata,
+    input logic                   scalar_host_running,
+    input logic                   scalar_host_halted,
+    input logic                   scalar_host_waiting,
+    input logic   [  PC_BITS-1:0] scalar_host_pc,
+    input logic                   scalar_host_error,
+    input cause_e                 scalar_host_cause,
+    input logic   [  PC_BITS-1:0] scalar_host_error_pc,
+    input logic                   scalar_host_halt_event,
+    input logic                   scalar_host_line_start,
+    input logic                   scalar_host_line_stop,
+
+    input logic       stream_in_host_line_short,
+    input logic       stream_in_host_line_long,
+    input logic [6:0] stream_in_host_fifo_count,
+    input logic [4:0] stream_out_host_fifo_count
+);
+
+  logic                        slave_host_access_valid;
+  logic                        slave_host_access_write;
+  logic [  AXIL_ADDR_BITS-1:0] slave_host_access_address;
+  logic [  AXIL_DATA_BITS-1:0] slave_host_access_wdata;
+  logic [AXIL_DATA_BITS/8-1:0] slave_host_access_strobe;
+  logic                        host_slave_access_done;
+  logic                        host_slave_access_error;
+  logic [  AXIL_DATA_BITS-1:0] host_slave_access_rdata;
+
+  logic                        control_page;
+  logic                        imem_window;
+  logic                        regs_slave_error;
+  logic [  AXIL_DATA_BITS-1:0] regs_slave_rdata;
+  logic                        imem_slave_done;
+  logic                        imem_slave_error;
+  logic [  AXIL_DATA_BITS-1:0] imem_slave_rdata;
+  logic                        imem_regs_access_error;
+  logic                        regs_imem_allowed;
+  logic                        unused_prot;
+
+  // protection bits carry no meaning here
+  assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
+
+  fbd_axil_slave u_axil_slave (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .s_axil_awaddr            (s_axil_awaddr),
+      .s_axil_awvalid           (s_axil_awvalid),
+      .s_axil_awready           (s_axil_awready),
+      .s_axil_wdata             (s_axil_wdata),
+      .s_axil_wstrb             (s_axil_wstrb),
+      .s_axil_wvalid            (s_axil_wvalid),
+      .s_axil_wready            (s_axil_wready),
+      .s_axil_bresp             (s_axil_bresp),
+      .s_axil_bvalid            (s_axil_bvalid),
+      .s_axil_bready            (s_axil_bready),
+      .s_axil_araddr            (s_axil_araddr),
+      .s_axil_arvalid           (s_axil_arvalid),
+      .s_axil_arready           (s_axil_arready),
+      .s_axil_rdata             (s_axil_rdata),
+      .s_axil_rresp             (s_axil_rresp),
+      .s_axil_rvalid            (s_axil_rvalid),
+      .s_axil_rready            (s_axil_rready),
+      .slave_host_access_valid  (slave_host_access_valid),
+      .slave_host_access_write  (slave_host_access_write),
+      .slave_host_access_address(slave_host_access_address),
+      .slave_host_access_wdata  (slave_host_access_wdata),
+      .slave_host_access_strobe (slave_host_access_strobe),
+      .host_slave_access_done   (host_slave_access_done),
+      .host_slave_access_error  (host_slave_access_error),
+      .host_slave_access_rdata  (host_slave_access_rdata)
+  );
+
+  // address map
+  // data memory, the atomic aliases and the gamma window answer SLVERR in
+  // this release, like every unmapped address
+  assign control_page = slave_host_access_address[AXIL_ADDR_BITS-1:12] == '0;
+  assign imem_window = slave_host_access_address[AXIL_ADDR_BITS-1:15] ==
+      HOST_IMEM_BASE[AXIL_ADDR_BITS-1:15];
+
+  always_comb begin
+    if (control_page) begin
+      host_slave_access_done  = 1'b1;
+      host_slave_access_error = regs_slave_error;
+      host_slave_access_rdata = regs_slave_rdata;
+    end else if (imem_window) begin
+      host_slave_access_done  = imem_slave_done;
+      host_slave_access_error = imem_slave_error;
+      host_slave_access_rdata = imem_slave_rdata;
+    end else begin
+      host_slave_access_done  = 1'b1;
+      host_slave_access_error = 1'b1;
+      host_slave_access_rdata = '0;
+    end
+  end
+
+  fbd_host_regs #(
+      .LANES   (LANES),
+      .WIN_ROWS(WIN_ROWS),
+      .MAX_LINE(MAX_LINE)
+  ) u_regs (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .core_rst_n                  (core_rst_n),
+      .slave_regs_valid            (slave_host_access_valid && control_page),
+      .slave_regs_write            (slave_host_access_write),
+      .slave_regs_offset           (slave_host_access_address[11:0]),
+      .slave_regs_wdata            (slave_host_access_wdata),
+      .slave_regs_strobe           (slave_host_access_strobe),
+      .regs_slave_error            (regs_slave_error),
+      .regs_slave_rdata            (regs_slave_rdata),
+      .imem_regs_access_error      (imem_regs_access_error),
+      .regs_imem_allowed           (regs_imem_allowed),
+      .irq                         (irq),
+      .host_core_reset             (host_core_reset),
+      .host_scalar_run             (host_scalar_run),
+      .host_scalar_halt            (host_scalar_halt),
+      .host_scalar_start_pc        (host_scalar_start_pc),
+      .host_scalar_mod_base        (host_scalar_mod_base),
+      .host_scalar_mod_size        (host_scalar_mod_size),
+      .host_scalar_csr_rdata       (host_scalar_csr_rdata),
+      .host_vector_coef            (host_vector_coef),
+      .host_window_line_width      (host_window_line_width),
+      .host_stream_in_components   (host_stream_in_components),
+      .host_stream_in_line_width   (host_stream_in_line_width),
+      .host_stream_in_wfl_threshold(host_stream_in_wfl_threshold),
+      .host_stream_out_width       (host_stream_out_width),
+      .scalar_host_csr_raddr       (scalar_host_csr_raddr),
+      .scalar_host_csr_write       (scalar_host_csr_write),
+      .scalar_host_csr_waddr       (scalar_host_csr_waddr),
+      .scalar_host_csr_wdata       (scalar_host_csr_wdata),
+      .scalar_host_running         (scalar_host_running),
+      .scalar_host_halted          (scalar_host_halted),
+      .scalar_host_waiting         (scalar_host_waiting),
+      .scalar_host_pc              (scalar_host_pc),
+      .scalar_host_error           (scalar_host_error),
+      .scalar_host_cause           (scalar_host_cause),
+      .scalar_host_error_pc        (scalar_host_error_pc),
+      .scalar_host_halt_event      (scalar_host_halt_event),
+      .scalar_host_line_start      (scalar_host_line_start),
+      .scalar_host_line_stop       (scalar_host_line_stop),
+      .stream_in_host_line_short   (stream_in_host_line_short),
+      .stream_in_host_line_long    (stream_in_host_line_long),
+      .stream_in_host_fifo_count   (stream_in_host_fifo_count),
+      .stream_out_host_fifo_count  (stream_out_host_fifo_count)
+  );
+
+  fbd_host_imem u_imem (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .slave_imem_valid       (slave_host_access_valid && imem_window),
+      .slave_imem_write       (slave_host_access_write),
+      .slave_imem_word_address(slave_host_access_address[PC_BITS+3:2]),
+      .slave_imem_wdata       (slave_host_access_wdata),
+      .regs_imem_allowed      (regs_imem_allowed),
+      .imem_slave_done        (imem_slave_done),
+      .imem_slave_error       (imem_slave_error),
+      .imem_slave_rdata       (imem_slave_rdata),
+      .imem_regs_access_error (imem_regs_access_error),
+      .host_fetch_imem_valid  (host_fetch_imem_valid),
+      .host_fetch_imem_write  (host_fetch_imem_write),
+      .host_fetch_imem_address(host_fetch_imem_address),
+      .host_fetch_imem_wdata  (host_fetch_imem_wdata),
+      .fetch_host_imem_rvalid (fetch_host_imem_rvalid),
+      .fetch_host_imem_rdata  (fetch_host_imem_rdata)
+  );
+
+endmodule

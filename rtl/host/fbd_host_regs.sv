@@ -1,0 +1,519 @@
+module fbd_host_regs
+  import fbd_pkg::*;
+#(
+    parameter int unsigned LANES = LANES_DEFAULT,
+    parameter int unsigned WIN_ROWS = WIN_ROWS_DEFAULT,
+    parameter int unsigned MAX_LINE = MAX_LINE_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic core_rst_n,
+
+    input  logic                        slave_regs_valid,
+    input  logic                        slave_regs_write,
+    input  logic [                11:0] slave_regs_offset,
+    input  logic [  AXIL_DATA_BITS-1:0] slave_regs_wdata,
+    input  logic [AXIL_DATA_BITS/8-1:0] slave_regs_strobe,
+    output logic                        regs_slave_error,
+    output logic [  AXIL_DATA_BITS-1:0] regs_slave_rdata,
+
+    input  logic imem_regs_access_error,
+    output logic regs_imem_allowed,
+
+    output logic                                   irq,
+    output logic                                   host_core_reset,
+    output logic                                   host_scalar_run,
+    output logic                                   host_scalar_halt,
+    output logic [                    PC_BITS-1:0] host_scalar_start_pc,
+    output logic [                  SREG_BITS-1:0] host_scalar_mod_base,
+    output logic [                  SREG_BITS-1:0] host_scalar_mod_size,
+    output logic [                  SREG_BITS-1:0] host_scalar_csr_rdata,
+    output logic [COEF_SETS*$bits(coef_set_t)-1:0] host_vector_coef,
+    output logic [                           13:0] host_window_line_width,
+    output logic [                            2:0] host_stream_in_components,
+    output logic [                           13:0] host_stream_in_line_width,
+    output logic [                            6:0] host_stream_in_wfl_threshold,
+    output logic [                           15:0] host_stream_out_width,
+
+    input logic   [         11:0] scalar_host_csr_raddr,
+    input logic                   scalar_host_csr_write,
+    input logic   [         11:0] scalar_host_csr_waddr,
+    input logic   [SREG_BITS-1:0] scalar_host_csr_wdata,
+    input logic                   scalar_host_running,
+    input logic                   scalar_host_halted,
+    input logic                   scalar_host_waiting,
+    input logic   [  PC_BITS-1:0] scalar_host_pc,
+    input logic                   scalar_host_error,
+    input cause_e                 scalar_host_cause,
+    input logic   [  PC_BITS-1:0] scalar_host_error_pc,
+    input logic                   scalar_host_halt_event,
+    input logic                   scalar_host_line_start,
+    input logic                   scalar_host_line_stop,
+    input logic                   stream_in_host_line_short,
+    input logic                   stream_in_host_line_long,
+    input logic   [          6:0] stream_in_host_fifo_count,
+    input logic   [          4:0] stream_out_host_fifo_count
+);
+
+  localparam int unsigned CoefWords = 5;
+  localparam int unsigned CoefSetBits = $bits(coef_set_t);
+  localparam logic [31:0] ParamsValue = {16'(MAX_LINE / 16), 4'd0, 4'(WIN_ROWS), 8'(LANES)};
+
+  typedef struct packed {
+    logic mapped;
+    logic writable;
+    logic [AXIL_DATA_BITS-1:0] value;
+  } register_read_t;
+
+  // register state
+  logic                                ctrl_core_reset_q;
+  logic                                ctrl_dma_reset_q;
+  logic           [       PC_BITS-1:0] start_pc_q;
+  cause_e                              cause_q;
+  logic           [       PC_BITS-1:0] error_pc_q;
+  logic           [              31:0] cycle_low_q;
+  logic           [              31:0] cycle_high_q;
+  logic           [              31:0] cycle_high_latch_q;
+  logic                                line_active_q;
+  logic           [              31:0] line_counter_q;
+  logic           [              31:0] line_cycles_q;
+  logic           [      IRQ_BITS-1:0] irq_status_q;
+  logic           [      IRQ_BITS-1:0] irq_enable_q;
+  logic           [    ERROR_BITS-1:0] error_status_q;
+  logic           [              31:0] scratch_q;
+  logic           [               2:0] in_format_q;
+  logic           [              13:0] line_width_q;
+  logic           [               6:0] wfl_threshold_q;
+  logic           [              15:0] out_width_q;
+  logic           [              16:0] mod_base_q;
+  logic           [              17:0] mod_size_q;
+  coef_set_t                           coef_q             [COEF_SETS];
+  logic                                run_q;
+  logic                                halt_q;
+  logic                                irq_q;
+
+  // access decode
+  register_read_t                      host_access;
+  register_read_t                      core_access;
+  logic                                host_write;
+  logic                                host_read;
+  logic           [              11:0] host_word;
+  logic           [              11:0] core_word;
+  logic           [AXIL_DATA_BITS-1:0] byte_mask;
+  logic           [AXIL_DATA_BITS-1:0] host_merged;
+  logic           [AXIL_DATA_BITS-1:0] host_ones;
+  logic                                core_in_reset;
+  logic                                run_request;
+  logic                                halt_request;
+  logic                                run_fire;
+  logic           [      IRQ_BITS-1:0] irq_events;
+  logic           [    ERROR_BITS-1:0] error_events;
+  logic                                unused_bits;
+
+  function automatic logic [AXIL_DATA_BITS-1:0] coef_word(input coef_set_t set,
+                                                          input logic [2:0] word);
+    unique case (word)
+      3'd0: return {4'd0, set.c1, 4'd0, set.c0};
+      3'd1: return {4'd0, set.c3, 4'd0, set.c2};
+      3'd2: return {11'd0, set.shift, 4'd0, set.c4};
+      3'd3: return set.bias;
+      3'd4: return {set.sat_hi, set.sat_lo};
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic coef_set_t coef_update(input coef_set_t set, input int word,
+                                            input logic [AXIL_DATA_BITS-1:0] data);
+    coef_set_t result;
+    result = set;
+    unique case (word)
+      0: begin
+        result.c0 = data[11:0];
+        result.c1 = data[27:16];
+      end
+      1: begin
+        result.c2 = data[11:0];
+        result.c3 = data[27:16];
+      end
+      2: begin
+        result.c4 = data[11:0];
+        result.shift = data[20:16];
+      end
+      3: result.bias = data;
+      default: begin
+        result.sat_lo = data[15:0];
+        result.sat_hi = data[31:16];
+      end
+    endcase
+    return result;
+  endfunction
+
+  // one read view serves the host and the core, except that the core reads
+  // the live upper cycle count and the host the value its CYCLE_LO read latched
+  function automatic register_read_t read_register(input logic [11:2] offset,
+                                                   input logic core_view);
+    register_read_t result;
+    result.mapped = 1'b1;
+    result.writable = 1'b0;
+    result.value = '0;
+    if (offset[11:9] == CSR_COEF_BASE[11:9]) begin
+      result.writable = 1'b1;
+      result.value = coef_word(coef_q[offset[8:5]], offset[4:2]);
+    end else begin
+      unique case ({
+        offset, 2'b00
+      })
+        CSR_ID: result.value = FBD_ID_VALUE;
+        CSR_PARAMS: result.value = ParamsValue;
+        CSR_CTRL: begin
+          result.writable = 1'b1;
+          result.value[CTRL_CORE_RESET] = ctrl_core_reset_q;
+          result.value[CTRL_DMA_RESET] = ctrl_dma_reset_q;
+        end
+        CSR_STATUS: begin
+          result.value[STATUS_RUNNING] = scalar_host_running;
+          result.value[STATUS_HALTED] = scalar_host_halted;
+          result.value[STATUS_CORE_RESET] = core_in_reset;
+          result.value[STATUS_WAITING] = scalar_host_waiting;
+          result.value[STATUS_ERROR] = cause_q != CAUSE_NONE;
+        end
+        CSR_START_PC: begin
+          result.writable = 1'b1;
+          result.value = 32'(start_pc_q);
+        end
+        CSR_PC: result.value = 32'(scalar_host_pc);
+        CSR_CAUSE: result.value = 32'(cause_q);
+        CSR_ERROR_PC: result.value = 32'(error_pc_q);
+        CSR_CYCLE_LO: result.value = cycle_low_q;
+        CSR_CYCLE_HI: result.value = core_view ? cycle_high_q : cycle_high_latch_q;
+        CSR_LINE_CYCLES: result.value = line_cycles_q;
+        CSR_IRQ_STATUS: begin
+          result.writable = 1'b1;
+          result.value = 32'(irq_status_q);
+        end
+        CSR_IRQ_ENABLE: begin
+          result.writable = 1'b1;
+          result.value = 32'(irq_enable_q);
+        end
+        CSR_ERROR_STATUS: begin
+          result.writable = 1'b1;
+          result.value = 32'(error_status_q);
+        end
+        CSR_SCRATCH: begin
+          result.writable = 1'b1;
+          result.value = scratch_q;
+        end
+        CSR_IN_FORMAT: begin
+          result.writable = 1'b1;
+          result.value = 32'(in_format_q);
+        end
+        CSR_LINE_WIDTH: begin
+          result.writable = 1'b1;
+          result.value = 32'(line_width_q);
+        end
+        CSR_WFL_THRESHOLD: begin
+          result.writable = 1'b1;
+          result.value = 32'(wfl_threshold_q);
+        end
+        CSR_OUT_WIDTH: begin
+          result.writable = 1'b1;
+          result.value = 32'(out_width_q);
+        end
+        CSR_MOD_BASE: begin
+          result.writable = 1'b1;
+          result.value = 32'(mod_base_q);
+        end
+        CSR_MOD_SIZE: begin
+          result.writable = 1'b1;
+          result.value = 32'(mod_size_q);
+        end
+        CSR_STREAM_STATUS: begin
+          result.value = {19'd0, stream_out_host_fifo_count, 1'b0, stream_in_host_fifo_count};
+        end
+        default: result.mapped = 1'b0;
+      endcase
+    end
+    return result;
+  endfunction
+
+  assign core_in_reset = !core_rst_n || ctrl_core_reset_q;
+
+  always_comb begin
+    for (int index = 0; index < AXIL_DATA_BITS / 8; index++) begin
+      byte_mask[index*8+:8] = {8{slave_regs_strobe[index]}};
+    end
+  end
+
+  assign host_access = read_register(slave_regs_offset[11:2], 1'b0);
+  assign core_access = read_register(scalar_host_csr_raddr[11:2], 1'b1);
+
+  // byte lanes within a word and the core's mapped flags are not needed
+  assign unused_bits = ^{slave_regs_offset[1:0], scalar_host_csr_raddr[1:0],
+                         scalar_host_csr_waddr[1:0], core_access.mapped, core_access.writable};
+
+  assign regs_slave_error = !host_access.mapped || (slave_regs_write && !host_access.writable);
+  assign regs_slave_rdata = host_access.value;
+  assign host_scalar_csr_rdata = core_access.value;
+
+  assign host_write = slave_regs_valid && slave_regs_write && host_access.mapped &&
+      host_access.writable;
+  assign host_read = slave_regs_valid && !slave_regs_write;
+  assign host_word = {slave_regs_offset[11:2], 2'b00};
+  assign core_word = {scalar_host_csr_waddr[11:2], 2'b00};
+  assign host_ones = slave_regs_wdata & byte_mask;
+  assign host_merged = (host_access.value & ~byte_mask) | host_ones;
+
+  // run, halt and the soft resets
+  assign run_request = host_write && host_word == CSR_CTRL && host_ones[CTRL_RUN];
+  assign halt_request = host_write && host_word == CSR_CTRL && host_ones[CTRL_HALT];
+  assign run_fire = run_request && !halt_request && scalar_host_halted && core_rst_n &&
+      !ctrl_core_reset_q && !host_merged[CTRL_CORE_RESET];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_core_reset_q <= 1'b0;
+      ctrl_dma_reset_q  <= 1'b0;
+    end else if (host_write && host_word == CSR_CTRL) begin
+      ctrl_core_reset_q <= host_merged[CTRL_CORE_RESET];
+      ctrl_dma_reset_q  <= host_merged[CTRL_DMA_RESET];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q  <= 1'b0;
+      halt_q <= 1'b0;
+    end else begin
+      run_q  <= run_fire;
+      halt_q <= halt_request;
+    end
+  end
+
+  // an instruction memory access is refused in the cycle of a run pulse,
+  // because the core may start fetching before it drops its halted status
+  assign regs_imem_allowed = scalar_host_halted && core_rst_n && !ctrl_core_reset_q && !run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_pc_q <= '0;
+    end else if (host_write && host_word == CSR_START_PC) begin
+      start_pc_q <= host_merged[PC_BITS-1:0];
+    end
+  end
+
+  // first error of a run
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cause_q <= CAUSE_NONE;
+      error_pc_q <= '0;
+    end else if (scalar_host_error) begin
+      cause_q <= scalar_host_cause;
+      error_pc_q <= scalar_host_error_pc;
+    end else if (run_fire) begin
+      cause_q <= CAUSE_NONE;
+      error_pc_q <= '0;
+    end
+  end
+
+  // cycle counter
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_low_q <= '0;
+    end else begin
+      cycle_low_q <= cycle_low_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_high_q <= '0;
+    end else if (&cycle_low_q) begin
+      cycle_high_q <= cycle_high_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_high_latch_q <= '0;
+    end else if (host_read && host_word == CSR_CYCLE_LO) begin
+      cycle_high_latch_q <= cycle_high_q;
+    end
+  end
+
+  // line cycle count, from the wfl release to the next stop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_active_q  <= 1'b0;
+      line_counter_q <= '0;
+      line_cycles_q  <= '0;
+    end else begin
+      if (scalar_host_line_stop && line_active_q) begin
+        line_cycles_q <= line_counter_q;
+      end
+      if (scalar_host_line_start) begin
+        line_active_q  <= 1'b1;
+        line_counter_q <= 32'd1;
+      end else if (scalar_host_line_stop) begin
+        line_active_q <= 1'b0;
+      end else if (line_active_q) begin
+        line_counter_q <= line_counter_q + 1'b1;
+      end
+    end
+  end
+
+  // interrupt and error status, an event wins over a clear
+  always_comb begin
+    irq_events = '0;
+    irq_events[IRQ_HALTED] = scalar_host_halt_event;
+    irq_events[IRQ_PROGRAM_ERROR] = scalar_host_error;
+    irq_events[IRQ_STREAM_ERROR] = stream_in_host_line_short || stream_in_host_line_long;
+    irq_events[IRQ_IMEM_ERROR] = imem_regs_access_error;
+    irq_events[IRQ_LINE] = scalar_host_line_start;
+
+    error_events = '0;
+    error_events[ERROR_LINE_SHORT] = stream_in_host_line_short;
+    error_events[ERROR_LINE_LONG] = stream_in_host_line_long;
+    error_events[ERROR_IMEM_WRITE] = imem_regs_access_error;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else if (host_write && host_word == CSR_IRQ_STATUS) begin
+      irq_status_q <= (irq_status_q & ~host_ones[IRQ_BITS-1:0]) | irq_events;
+    end else if (irq_events != '0) begin
+      irq_status_q <= irq_status_q | irq_events;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_status_q <= '0;
+    end else if (host_write && host_word == CSR_ERROR_STATUS) begin
+      error_status_q <= (error_status_q & ~host_ones[ERROR_BITS-1:0]) | error_events;
+    end else if (error_events != '0) begin
+      error_status_q <= error_status_q | error_events;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_q <= '0;
+    end else if (host_write && host_word == CSR_IRQ_ENABLE) begin
+      irq_enable_q <= host_merged[IRQ_BITS-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // stream formats, host only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_format_q  <= 3'd1;
+      line_width_q <= 14'(MAX_LINE);
+    end else begin
+      if (host_write && host_word == CSR_IN_FORMAT) begin
+        in_format_q <= host_merged[2:0];
+      end
+      if (host_write && host_word == CSR_LINE_WIDTH) begin
+        line_width_q <= host_merged[13:0];
+      end
+    end
+  end
+
+  // registers the core may also write, the core wins a same-cycle write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scratch_q <= '0;
+      wfl_threshold_q <= '0;
+      out_width_q <= 16'(MAX_LINE);
+      mod_base_q <= '0;
+      mod_size_q <= '0;
+    end else begin
+      if (scalar_host_csr_write && core_word == CSR_SCRATCH) begin
+        scratch_q <= scalar_host_csr_wdata;
+      end else if (host_write && host_word == CSR_SCRATCH) begin
+        scratch_q <= host_merged;
+      end
+
+      if (scalar_host_csr_write && core_word == CSR_WFL_THRESHOLD) begin
+        wfl_threshold_q <= scalar_host_csr_wdata[6:0];
+      end else if (host_write && host_word == CSR_WFL_THRESHOLD) begin
+        wfl_threshold_q <= host_merged[6:0];
+      end
+
+      if (scalar_host_csr_write && core_word == CSR_OUT_WIDTH) begin
+        out_width_q <= scalar_host_csr_wdata[15:0];
+      end else if (host_write && host_word == CSR_OUT_WIDTH) begin
+        out_width_q <= host_merged[15:0];
+      end
+
+      if (scalar_host_csr_write && core_word == CSR_MOD_BASE) begin
+        mod_base_q <= scalar_host_csr_wdata[16:0];
+      end else if (host_write && host_word == CSR_MOD_BASE) begin
+        mod_base_q <= host_merged[16:0];
+      end
+
+      if (scalar_host_csr_write && core_word == CSR_MOD_SIZE) begin
+        mod_size_q <= scalar_host_csr_wdata[17:0];
+      end else if (host_write && host_word == CSR_MOD_SIZE) begin
+        mod_size_q <= host_merged[17:0];
+      end
+    end
+  end
+
+  // coefficient sets
+  for (genvar set = 0; set < COEF_SETS; set++) begin : g_coef
+    coef_set_t coef_next;
+    logic      coef_write;
+
+    always_comb begin
+      coef_next  = coef_q[set];
+      coef_write = 1'b0;
+      for (int word = 0; word < CoefWords; word++) begin
+        if (host_write && host_word == 12'(int'(CSR_COEF_BASE) + set * COEF_SET_STRIDE + word * 4)) begin
+          coef_next  = coef_update(coef_next, word, host_merged);
+          coef_write = 1'b1;
+        end
+      end
+      for (int word = 0; word < CoefWords; word++) begin
+        if (scalar_host_csr_write &&
+            core_word == 12'(int'(CSR_COEF_BASE) + set * COEF_SET_STRIDE + word * 4)) begin
+          coef_next  = coef_update(coef_next, word, scalar_host_csr_wdata);
+          coef_write = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        coef_q[set] <= '0;
+      end else if (coef_write) begin
+        coef_q[set] <= coef_next;
+      end
+    end
+
+    assign host_vector_coef[set*CoefSetBits+:CoefSetBits] = coef_q[set];
+  end
+
+  // outputs to the core and streams
+  assign irq = irq_q;
+  assign host_core_reset = ctrl_core_reset_q;
+  assign host_scalar_run = run_q;
+  assign host_scalar_halt = halt_q;
+  assign host_scalar_start_pc = start_pc_q;
+  assign host_scalar_mod_base = 32'(mod_base_q);
+  assign host_scalar_mod_size = 32'(mod_size_q);
+  assign host_window_line_width = line_width_q;
+  assign host_stream_in_components = in_format_q;
+  assign host_stream_in_line_width = line_width_q;
+  assign host_stream_in_wfl_threshold = wfl_threshold_q;
+  assign host_stream_out_width = out_width_q;
+
+endmodule
