@@ -115,7 +115,8 @@ The slave takes one write (address and data, in either order or together) and on
 each with ``OKAY`` or ``SLVERR``. ``wstrb`` is honoured on registers, and a register write with ``wstrb`` not all
 ones writes only the enabled bytes. A read and a write may be outstanding together, and the order in which they
 take effect is free. An access to an unmapped address returns ``SLVERR`` and has no effect, as does a write to a
-read-only register.
+read-only register. Address bits [1:0] are ignored. An access takes effect in the cycle before its response
+(``bvalid`` or ``rvalid``) rises, and a run or halt command reaches the core in the cycle ``bvalid`` rises.
 
 .. list-table:: Address map
    :header-rows: 1
@@ -146,8 +147,9 @@ Instruction memory window
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Bundle ``n`` occupies bytes ``16n`` to ``16n + 15``, word 0 holding bundle bits [31:0]. Writes to words 0, 1 and
-2 of a bundle are staged, and a write to word 3 writes the whole bundle from the three staged words and its own
-data, so software writes words 0 to 3 in order. A read returns the word from the memory. Any access while the
+2 are staged in one set of registers shared by every bundle, and a write to word 3 of any bundle writes that
+bundle from the three staged words and its own data, so software writes words 0 to 3 in order. ``wstrb`` is
+ignored in this window and every write writes its whole word. A read returns the word from the memory. Any access while the
 core is not halted, or during a core soft reset, returns ``SLVERR``, has no effect, and sets
 ``ERROR_STATUS.IMEM_ACCESS``.
 
@@ -190,8 +192,8 @@ written, and ``W1S`` bits act once and read as 0. The column Core says whether `
      - RO
      - no
      - 0x2
-     - [0] running, [1] halted, [2] core reset in progress, [3] DMA reset in progress, [4] waiting in
-       ``wfl`` or ``wff``, [5] ``CAUSE`` is not zero
+     - [0] running, [1] halted, [2] core reset in progress, [3] DMA reset in progress (0 in this release),
+       [4] waiting in ``wfl`` or ``wff``, [5] ``CAUSE`` is not zero
    * - 0x010
      - ``START_PC``
      - RW
@@ -209,7 +211,7 @@ written, and ``W1S`` bits act once and read as 0. The column Core says whether `
      - RO
      - no
      - 0
-     - [3:0] first program error since the last run command
+     - [3:0] first program error since the last run command (a run command clears it and ``ERROR_PC``)
    * - 0x01c
      - ``ERROR_PC``
      - RO
@@ -333,7 +335,9 @@ written, and ``W1S`` bits act once and read as 0. The column Core says whether `
      - 0
      - [15:0] ``sat_lo``, [31:16] ``sat_hi``
 
-Coefficient set ``s`` runs from 0 to 15. Words 5 to 7 of each set read as 0 and ignore writes. The DMA
+Coefficient set ``s`` runs from 0 to 15. Words 5 to 7 of each set read as 0 and ignore writes, with ``OKAY``.
+``LINE_CYCLES`` counts modulo 2\ :sup:`32`, and ``STREAM_STATUS[12:8]`` does not count the beat held in the output
+register. The DMA
 registers (0x080 to 0x094), the gamma registers (0x0c0 to 0x0d4), the chroma filter registers (0x0e0, 0x0e4)
 and the host fetch-and-add addend (0x0f0) are reserved for units that are not part of this release and are
 unmapped.
@@ -354,6 +358,8 @@ Meeting requests
      - ignored
    * - host writes ``CTRL.RUN`` and ``CTRL.HALT`` together
      - halt wins, the core stays halted
+   * - host writes ``CTRL.RUN`` with ``CTRL.CORE_RESET`` set
+     - the run is ignored
    * - two slots write one vector register in one cycle
      - ``WRITE_CONFLICT``, see the reference manual
    * - ``adv`` inside its minimum interval

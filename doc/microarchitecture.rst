@@ -386,6 +386,12 @@ group holds the start-of-frame beat, for the pixel slot), ``stream_in_scalar_wfl
 ``stream_in_scalar_wff_ready``, ``stream_in_host_line_short``, ``stream_in_host_line_long`` (one-cycle pulses)
 and ``stream_in_host_fifo_count`` (7). ``pop_ready`` never depends on ``pop_e`` in the same cycle.
 
+The input unit keeps a ring of three group entries (one assembling, two complete) holding raw beats, and reorders
+the components at the pop port. The error pulses come in the cycle after the offending beat's handshake, and a
+group can be popped three cycles after its last beat's handshake. ``s_axis_tready`` is registered and rises one
+cycle after the reset is released. The group ring is 6 Kbit of flops at 32 lanes rather than a macro behind the
+RAM wrapper, because a pop reads a whole component vector spread over every beat of a group in one cycle.
+
 ``fbd_stream_out``
 ~~~~~~~~~~~~~~~~~~
 

@@ -626,12 +626,17 @@ A line that ends with ``tlast`` before its width is a short line: its missing co
 ``ERROR_STATUS.LINE_SHORT`` is set. A line that reaches its width without ``tlast`` on its last beat is a long
 line: ``ERROR_STATUS.LINE_LONG`` is set and the following beats up to and including the next ``tlast`` are
 discarded. A beat with ``tuser[0]`` that is not the first beat of a line ends the current line as a short line
-and starts a new line. These errors do not halt the core.
+and starts a new line, and a beat with ``tuser[0]`` is never discarded as a long line's surplus. Discarded beats
+are dropped at the input and never held, so they count neither towards ``WFL_THRESHOLD`` nor as a held ``tlast``
+beat. These errors do not halt the core. ``IN_FORMAT`` and ``LINE_WIDTH`` must not change while beats of a line
+are held.
 
 ``wfl`` releases when the input holds at least ``WFL_THRESHOLD`` beats that have not been consumed by pops, or
 holds a beat with ``tlast`` that has not been consumed. At most 64 unconsumed beats are held, so a threshold above
 64 releases only on ``tlast``. ``wff`` releases when the oldest unconsumed beat has
-``tuser[0]`` set, and while the oldest unconsumed beat does not, it discards it. Each release of ``wfl`` starts
+``tuser[0]`` set, and while the oldest unconsumed beat does not, it discards it. The zero groups that pad a short
+line ahead of the start-of-frame beat are discarded with it. After ``wff`` releases, the next pop returns
+component 0 of the frame's first group. Each release of ``wfl`` starts
 the line cycle count and sets ``IRQ_STATUS.LINE``. The count stops in the first cycle in which the next ``wfl``
 is in the issue stage, and ``LINE_CYCLES`` then holds the number of cycles from the release cycle to that cycle.
 A halt before the next ``wfl`` leaves ``LINE_CYCLES`` unchanged, as does the first ``wfl`` of a run.
