@@ -65,6 +65,37 @@ module fbd_host_regs
     logic [AXIL_DATA_BITS-1:0] value;
   } register_read_t;
 
+  // everything a register read can return, passed to the read function as one argument
+  typedef struct packed {
+    logic ctrl_core_reset_q;
+    logic ctrl_dma_reset_q;
+    logic scalar_host_running;
+    logic scalar_host_halted;
+    logic core_in_reset;
+    logic scalar_host_waiting;
+    cause_e cause_q;
+    logic [PC_BITS-1:0] start_pc_q;
+    logic [PC_BITS-1:0] scalar_host_pc;
+    logic [PC_BITS-1:0] error_pc_q;
+    logic [31:0] cycle_low_q;
+    logic [31:0] cycle_high_q;
+    logic [31:0] cycle_high_latch_q;
+    logic [31:0] line_cycles_q;
+    logic [IRQ_BITS-1:0] irq_status_q;
+    logic [IRQ_BITS-1:0] irq_enable_q;
+    logic [ERROR_BITS-1:0] error_status_q;
+    logic [31:0] scratch_q;
+    logic [2:0] in_format_q;
+    logic [13:0] line_width_q;
+    logic [6:0] wfl_threshold_q;
+    logic [15:0] out_width_q;
+    logic [16:0] mod_base_q;
+    logic [17:0] mod_size_q;
+    logic [4:0] stream_out_host_fifo_count;
+    logic [6:0] stream_in_host_fifo_count;
+    logic [COEF_SETS*CoefSetBits-1:0] coef;
+  } register_state_t;
+
   // register state
   logic                                ctrl_core_reset_q;
   logic                                ctrl_dma_reset_q;
@@ -150,15 +181,15 @@ module fbd_host_regs
 
   // one read view serves the host and the core, except that the core reads
   // the live upper cycle count and the host the value its CYCLE_LO read latched
-  function automatic register_read_t read_register(input logic [11:2] offset,
-                                                   input logic core_view);
+  function automatic register_read_t read_register(
+      input register_state_t state, input logic [11:2] offset, input logic core_view);
     register_read_t result;
     result.mapped = 1'b1;
     result.writable = 1'b0;
     result.value = '0;
     if (offset[11:9] == CSR_COEF_BASE[11:9]) begin
       result.writable = 1'b1;
-      result.value = coef_word(coef_q[offset[8:5]], offset[4:2]);
+      result.value = coef_word(state.coef[offset[8:5]*CoefSetBits+:CoefSetBits], offset[4:2]);
     end else begin
       unique case ({
         offset, 2'b00
@@ -167,68 +198,70 @@ module fbd_host_regs
         CSR_PARAMS: result.value = ParamsValue;
         CSR_CTRL: begin
           result.writable = 1'b1;
-          result.value[CTRL_CORE_RESET] = ctrl_core_reset_q;
-          result.value[CTRL_DMA_RESET] = ctrl_dma_reset_q;
+          result.value[CTRL_CORE_RESET] = state.ctrl_core_reset_q;
+          result.value[CTRL_DMA_RESET] = state.ctrl_dma_reset_q;
         end
         CSR_STATUS: begin
-          result.value[STATUS_RUNNING] = scalar_host_running;
-          result.value[STATUS_HALTED] = scalar_host_halted;
-          result.value[STATUS_CORE_RESET] = core_in_reset;
-          result.value[STATUS_WAITING] = scalar_host_waiting;
-          result.value[STATUS_ERROR] = cause_q != CAUSE_NONE;
+          result.value[STATUS_RUNNING] = state.scalar_host_running;
+          result.value[STATUS_HALTED] = state.scalar_host_halted;
+          result.value[STATUS_CORE_RESET] = state.core_in_reset;
+          result.value[STATUS_WAITING] = state.scalar_host_waiting;
+          result.value[STATUS_ERROR] = state.cause_q != CAUSE_NONE;
         end
         CSR_START_PC: begin
           result.writable = 1'b1;
-          result.value = 32'(start_pc_q);
+          result.value = 32'(state.start_pc_q);
         end
-        CSR_PC: result.value = 32'(scalar_host_pc);
-        CSR_CAUSE: result.value = 32'(cause_q);
-        CSR_ERROR_PC: result.value = 32'(error_pc_q);
-        CSR_CYCLE_LO: result.value = cycle_low_q;
-        CSR_CYCLE_HI: result.value = core_view ? cycle_high_q : cycle_high_latch_q;
-        CSR_LINE_CYCLES: result.value = line_cycles_q;
+        CSR_PC: result.value = 32'(state.scalar_host_pc);
+        CSR_CAUSE: result.value = 32'(state.cause_q);
+        CSR_ERROR_PC: result.value = 32'(state.error_pc_q);
+        CSR_CYCLE_LO: result.value = state.cycle_low_q;
+        CSR_CYCLE_HI: result.value = core_view ? state.cycle_high_q : state.cycle_high_latch_q;
+        CSR_LINE_CYCLES: result.value = state.line_cycles_q;
         CSR_IRQ_STATUS: begin
           result.writable = 1'b1;
-          result.value = 32'(irq_status_q);
+          result.value = 32'(state.irq_status_q);
         end
         CSR_IRQ_ENABLE: begin
           result.writable = 1'b1;
-          result.value = 32'(irq_enable_q);
+          result.value = 32'(state.irq_enable_q);
         end
         CSR_ERROR_STATUS: begin
           result.writable = 1'b1;
-          result.value = 32'(error_status_q);
+          result.value = 32'(state.error_status_q);
         end
         CSR_SCRATCH: begin
           result.writable = 1'b1;
-          result.value = scratch_q;
+          result.value = state.scratch_q;
         end
         CSR_IN_FORMAT: begin
           result.writable = 1'b1;
-          result.value = 32'(in_format_q);
+          result.value = 32'(state.in_format_q);
         end
         CSR_LINE_WIDTH: begin
           result.writable = 1'b1;
-          result.value = 32'(line_width_q);
+          result.value = 32'(state.line_width_q);
         end
         CSR_WFL_THRESHOLD: begin
           result.writable = 1'b1;
-          result.value = 32'(wfl_threshold_q);
+          result.value = 32'(state.wfl_threshold_q);
         end
         CSR_OUT_WIDTH: begin
           result.writable = 1'b1;
-          result.value = 32'(out_width_q);
+          result.value = 32'(state.out_width_q);
         end
         CSR_MOD_BASE: begin
           result.writable = 1'b1;
-          result.value = 32'(mod_base_q);
+          result.value = 32'(state.mod_base_q);
         end
         CSR_MOD_SIZE: begin
           result.writable = 1'b1;
-          result.value = 32'(mod_size_q);
+          result.value = 32'(state.mod_size_q);
         end
         CSR_STREAM_STATUS: begin
-          result.value = {19'd0, stream_out_host_fifo_count, 1'b0, stream_in_host_fifo_count};
+          result.value = {
+            19'd0, state.stream_out_host_fifo_count, 1'b0, state.stream_in_host_fifo_count
+          };
         end
         default: result.mapped = 1'b0;
       endcase
@@ -244,8 +277,38 @@ module fbd_host_regs
     end
   end
 
-  assign host_access = read_register(slave_regs_offset[11:2], 1'b0);
-  assign core_access = read_register(scalar_host_csr_raddr[11:2], 1'b1);
+  register_state_t read_state;
+
+  assign read_state.ctrl_core_reset_q = ctrl_core_reset_q;
+  assign read_state.ctrl_dma_reset_q = ctrl_dma_reset_q;
+  assign read_state.scalar_host_running = scalar_host_running;
+  assign read_state.scalar_host_halted = scalar_host_halted;
+  assign read_state.core_in_reset = core_in_reset;
+  assign read_state.scalar_host_waiting = scalar_host_waiting;
+  assign read_state.cause_q = cause_q;
+  assign read_state.start_pc_q = start_pc_q;
+  assign read_state.scalar_host_pc = scalar_host_pc;
+  assign read_state.error_pc_q = error_pc_q;
+  assign read_state.cycle_low_q = cycle_low_q;
+  assign read_state.cycle_high_q = cycle_high_q;
+  assign read_state.cycle_high_latch_q = cycle_high_latch_q;
+  assign read_state.line_cycles_q = line_cycles_q;
+  assign read_state.irq_status_q = irq_status_q;
+  assign read_state.irq_enable_q = irq_enable_q;
+  assign read_state.error_status_q = error_status_q;
+  assign read_state.scratch_q = scratch_q;
+  assign read_state.in_format_q = in_format_q;
+  assign read_state.line_width_q = line_width_q;
+  assign read_state.wfl_threshold_q = wfl_threshold_q;
+  assign read_state.out_width_q = out_width_q;
+  assign read_state.mod_base_q = mod_base_q;
+  assign read_state.mod_size_q = mod_size_q;
+  assign read_state.stream_out_host_fifo_count = stream_out_host_fifo_count;
+  assign read_state.stream_in_host_fifo_count = stream_in_host_fifo_count;
+  assign read_state.coef = host_vector_coef;
+
+  assign host_access = read_register(read_state, slave_regs_offset[11:2], 1'b0);
+  assign core_access = read_register(read_state, scalar_host_csr_raddr[11:2], 1'b1);
 
   // byte lanes within a word and the core's mapped flags are not needed
   assign unused_bits = ^{slave_regs_offset[1:0], scalar_host_csr_raddr[1:0],

@@ -259,14 +259,12 @@ module fbd_unpacker
         complete_q[entry] <= 1'b0;
       end
     end
+  end
 
-    // every launched fifo read is captured in the next cycle
-    for (genvar slot = 0; slot < GroupSlots; slot++) begin : g_slot
-      always_ff @(posedge clk) begin
-        if (capture_q && op_entry_q == EntryBits'(entry) && op_slot_q == SlotBits'(slot)) begin
-          data_q[entry][slot] <= fifo_unpacker_read_data;
-        end
-      end
+  // every launched fifo read is captured in the next cycle
+  always_ff @(posedge clk) begin
+    if (capture_q) begin
+      data_q[op_entry_q][op_slot_q] <= fifo_unpacker_read_data;
     end
   end
 
