@@ -9,3 +9,6 @@ elab:
 		$(GATESYN) --no-guess lint --top $(TOP) $(call config_params,$(config)) \
 			--rules chip --no-latches --blackbox fbd_clock_gate \
 			--ours $(MACRO_STUBS) -f $(DESIGN_LIST)$(newline))
+
+# full-size synthesis and timing
+include tools/synth.mk

@@ -1,0 +1,63 @@
+set corner $::env(SYNTH_CORNER)
+set top $::env(SYNTH_TOP)
+set build_dir [file dirname $::env(SYNTH_NETLIST)]
+set report_base $build_dir/timing_$corner
+
+# cells before macros, so that commands stay in ps and fF
+foreach library $::env(SYNTH_CELL_LIBS) {
+  read_liberty $library
+}
+foreach library $::env(SYNTH_MACRO_LIBS) {
+  read_liberty $library
+}
+read_verilog $::env(SYNTH_NETLIST)
+link_design $top
+read_sdc $::env(SYNTH_SDC)
+
+# The reset trees are unbuffered before placement and each drives thousands of
+# pins, so recovery and removal are left to the layout timing.
+set sta_recovery_removal_checks_enabled 0
+
+# whole design
+report_worst_slack -max -digits 1 > $report_base.worst
+report_worst_slack -min -digits 1 >> $report_base.worst
+report_tns -max -digits 1 >> $report_base.worst
+report_tns -min -digits 1 >> $report_base.worst
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format json > $report_base.setup.json
+report_checks -path_delay min -group_path_count 10 -endpoint_path_count 1 -format json > $report_base.hold.json
+report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -fields {fanout} -digits 1 > $report_base.setup.txt
+
+# unit groups
+set units {u_core/u_fetch u_core/u_scalar u_core/u_vector u_core/u_window u_host u_stream_in u_stream_out}
+set leaf_cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
+
+foreach unit $units {
+  set unit_cells($unit) {}
+}
+foreach cell $leaf_cells {
+  set path [split [get_full_name $cell] /]
+  set unit [lindex $path 0]
+  if {$unit eq "u_core"} {
+    set unit [join [lrange $path 0 1] /]
+  }
+  if {[info exists unit_cells($unit)]} {
+    lappend unit_cells($unit) $cell
+  }
+}
+
+set counts [open $report_base.cells w]
+puts $counts "total [llength $leaf_cells]"
+foreach unit $units {
+  puts $counts "$unit [llength $unit_cells($unit)]"
+  if {[llength $unit_cells($unit)] > 0} {
+    group_path -name $unit -to $unit_cells($unit)
+  }
+}
+close $counts
+
+report_checks -path_delay max -format slack_only > $report_base.groups
+report_checks -path_delay min -format slack_only >> $report_base.groups
+report_checks -path_delay max -group_path_count 1 -format json > $report_base.groups.setup.json
+report_checks -path_delay min -group_path_count 1 -format json > $report_base.groups.hold.json
+report_checks -path_delay max -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1 \
+  -format end > $report_base.failing
