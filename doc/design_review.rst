@@ -1,0 +1,128 @@
+Design review
+=============
+
+The architecture was reviewed before design by reviewers who had only the requirements and the plan. Each row
+below is a fault they showed with a concrete case, the fix taken into the architecture, and the test or run that
+covers it. A second reading of the plan gave rows S1 to S6. "Not yet covered" means that no test or run in the
+project exercises the row today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Stream pops, pushes and window advances sat behind the data-memory interval, giving 21 cycles per vector
+       and 2,520 per line.
+     - critical
+     - Only data-memory accesses occupy the port. Pops, pushes and advances issue during its interval.
+     - top-level test ``port_interval_streams`` (pop, push and advance inside a load or store interval with no stall), scalar testbench. The reference program's count is not yet measured.
+   * - R2
+     - A host fetch-and-add on a word of the chroma ring blocked the core's vector store through the
+       pending-address table, so a store and a load no longer fitted in 19 cycles.
+     - critical
+     - Atomics act only in a 4 KB synchronisation window, with separate plain and synchronisation opcodes of
+       their own fixed latencies. An opcode on the wrong region is an address error.
+     - top-level test ``error_addr_region`` (each opcode on the wrong region). The count under host atomics needs the data memory and is not yet covered.
+   * - R3
+     - Round-robin skipped a request held by the pending-address table, so a host spinning on one word while DMA
+       streamed starved the core's vector.
+     - critical
+     - A request held only by the table keeps its round-robin place, and waiting requests are age-ordered per
+       word.
+     - not yet covered (data memory not built)
+   * - R4
+     - 32-bit banks made a vector take two bank cycles, 21 cycles per vector.
+     - critical
+     - 64-bit banks of two 32-bit macros side by side.
+     - not yet covered (data memory not built)
+   * - R5
+     - Gamma active and shadow banks shared one macro, so back-to-back gammas starved shadow writes and hung the
+       host bus.
+     - major
+     - Each bank sits in its own macros, and a shadow write waits only for a gamma still reading the old bank.
+     - not yet covered (pixel slot not built)
+   * - R6
+     - The loop buffer kept only bundles fetched in the first iteration, so a bundle skipped by a branch then
+       played stale on iteration 2.
+     - major
+     - A valid bit per entry, cleared when capture starts. A miss reads the instruction memory through a path of
+       equal latency and fills the entry.
+     - top-level test ``loop_first_iteration_branch``, fetch testbench (four loop-buffer refill cases, assertion that no invalid entry issues)
+   * - R7
+     - A 36-cell window row shifted by 32 could not give a one-word lag, so Y came out two pixels off the grid.
+     - critical
+     - The window is centred on word ``c - 1`` and each row stores ``2 * LANES + H`` cells.
+     - top-level tests ``window_edges`` and ``line_*`` against NumPy and SciPy images, window testbench at widths that are not a multiple of ``LANES``
+   * - R8
+     - A stall froze the register capturing a macro output, and a later access to the same single-port macro
+       replaced the data.
+     - major
+     - Every launched macro read is captured the next cycle whatever the stall, and no read is launched in a
+       stalled cycle.
+     - top-level tests ``stall_window_in_flight`` and ``output_backpressure``, fetch and window testbenches with random stalls, capture assertions in the fetch and window checkers
+   * - R9
+     - A DMA soft reset in the middle of a write burst left ``wvalid`` low before ``wlast``, hanging the system's
+       write channel.
+     - critical
+     - The soft reset starts a drain run by counters that only ``rst_n`` resets.
+     - not yet covered (DMA not built)
+   * - R10
+     - A core soft reset with a vector load waiting behind a host atomic left the old request in the arbiter, so
+       the first load after release missed its latency.
+     - major
+     - The core leaves soft reset only when the arbiter holds nothing of it.
+     - partly: top-level tests ``core_reset_traffic`` and ``core_reset_first_access``. The case with a host atomic needs the data memory and is not yet covered.
+   * - R11
+     - A 4K60 source delivers 32 pixels every 19.4 cycles, and waiting for a whole line needs 184 Kbit of buffer.
+     - major
+     - ``wfl`` releases at a programmable FIFO threshold, and the line count starts there.
+     - top-level test ``line_3840_camera_rate`` (4K60 source rate, threshold 42, the same ``LINE_CYCLES`` on every line), stream testbench rate case
+   * - R12
+     - A 12-bit integer gamma output exceeds 1 LSB in the top octave.
+     - major
+     - The reference tables produce a 12.3 fixed-point output.
+     - not yet covered (pixel slot not built)
+   * - S1
+     - With ``L_LD`` = 8, load B one bundle after load A stalls on the port while the stall freezes A's latency
+       counter, so two results wait in a port built for one.
+     - major
+     - One counter per access carries the port interval and the latency. It runs during port stalls and
+       freezes during stream stalls, and A's result is written before B issues, so B's bundle sees it.
+     - scalar testbench (two loads back to back with ``L_LD`` = 8 against a data-memory stand-in). Not at the top level, where the data memory is not built.
+   * - S2
+     - A core soft reset withdrew an offered output beat, and the DMA drain changed an offered W beat.
+     - major
+     - The output register is reset by ``rst_n`` only and holds its beat until accepted. The DMA drain keeps
+       every offered AR, AW and W unchanged until its handshake and zeroes ``wstrb`` from the next beat.
+     - top-level test ``core_reset_traffic`` (beat offered with ``tready`` low through a core soft reset), stream testbench. The DMA half is not built.
+   * - S3
+     - A dot product and a later vector ALU operation fell due on the vector slot's single write port in the
+       same cycle, losing a result silently.
+     - major
+     - Two writes through one port in one cycle, like two writes to one register, are a ``WRITE_CONFLICT``
+       program error detected at issue of the later instruction.
+     - top-level test ``error_write_conflict``, scalar testbench (a dot product and a vector ALU operation three cycles later, a pop in the cycle a load ends)
+   * - S4
+     - A short input line made pops consume the next frame's first beat, or wait forever.
+     - major
+     - Pops never cross a line end. A short line is padded with zeros and a long line's surplus is discarded up
+       to its ``tlast``, each with an error bit.
+     - stream testbench (short and long lines, ``tuser`` in the middle of a line), model self-tests
+   * - S5
+     - A branch in the last bundle of a loop body could not take precedence over a loop-back already fetched.
+     - major
+     - Delay slots are the next two bundles in fetch order, including any loop-back and its count change, and a
+       taken branch does not undo them. The precedence rule was removed.
+     - top-level tests ``loop_branch_exit`` and ``branches``, fetch testbench (branch in the last bundle of a body and in the one before it)
+   * - S6
+     - A gamma issued just before a table swap was stalled half way, and a shadow write then either changed the
+       old bank under it or waited for the whole back-pressure.
+     - major
+     - A gamma issued before the swap finishes its table reads during a stall into a hold register per half, and
+       the shadow write is released when those reads are done.
+     - not yet covered (pixel slot not built)
