@@ -380,4 +380,7 @@ FIFOs and the stream units' line state, but not the control registers, the host 
 register. While it is held, ``s_axis_tready`` is low, the core is halted and a run command is ignored. When it is
 released, ``STATUS.CORE_RESET`` clears once nothing of the core remains in the data memory (always at once in
 this release) and the core accepts a run command in the next cycle. The DMA soft reset bit is stored but has no
-other effect in this release.
+other effect in this release. When the DMA engine is built, its soft reset starts a drain run by counters that
+only ``rst_n`` resets: no new AR or AW is issued, ``rready`` and ``bready`` stay high and the data is discarded,
+every AR, AW and W already offered stays unchanged until its handshake, and the remaining W beats of every
+accepted AW follow with ``wstrb`` zero from the next beat on and ``wlast`` in place.
