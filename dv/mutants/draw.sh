@@ -1,0 +1,35 @@
+#!/usr/bin/env bash
+# usage: dv/mutants/draw.sh [CONTROL_ROWS DATAPATH_ROWS]
+set -euo pipefail
+
+cd "$(dirname "$0")/../.."
+seed=dv/mutants/seed
+table=dv/mutants/table.csv
+work=build/mutants/draw
+
+# rows already drawn stay, so a second draw must say how many rows to add
+if [ -e "$table" ] && [ $# -ne 2 ]; then
+  echo "draw: $table exists; give the number of control and datapath rows to add" >&2
+  exit 1
+fi
+control_rows=${1:-15}
+datapath_rows=${2:-15}
+
+# lines are drawn from the last commit, never from edits in progress
+mkdir -p "$work"
+python3 dv/mutants/mutate.py tree --revision HEAD --tree "$work/tree"
+python3 dv/mutants/mutate.py pool --tree "$work/tree" >"$work/pool.tsv"
+
+# one shuffle per class, and one operator start per row id
+grep -P '^control\t' "$work/pool.tsv" | shuf --random-source="$seed" >"$work/control.tsv"
+grep -P '^datapath\t' "$work/pool.tsv" | shuf --random-source="$seed" >"$work/datapath.tsv"
+shuf -r -n 1000 -i 0-999 --random-source="$seed" >"$work/starts.txt"
+
+python3 dv/mutants/mutate.py draw \
+  --control "$work/control.tsv" \
+  --datapath "$work/datapath.tsv" \
+  --control-count "$control_rows" \
+  --datapath-count "$datapath_rows" \
+  --starts "$work/starts.txt" \
+  --table "$table" \
+  --tree "$work/tree"

@@ -1,0 +1,78 @@
+# Mutants
+
+Every row of `table.csv` is a deliberate test bug. It is a one-line RTL fault that is planted only in a copy of the
+repository, never in the design, to measure whether the unit tests notice it. The 30 lines were drawn once with `shuf`
+across the fetch, scalar, vector, window, stream and host units, 15 in control logic and 15 in the datapath.
+
+## Table
+
+| Column | Contents |
+| ------ | -------- |
+| `id` | Row number, never reused |
+| `unit` | Unit that owns the file |
+| `file` | RTL file, relative to the repository root |
+| `line` | Line number of the fault |
+| `class` | `control` or `datapath` |
+| `old` | Text of the line in the design, without indentation |
+| `new` | Text of the line with the fault |
+| `test` | Command from `dv/tests/lists` that must catch the fault |
+
+Rows 1 to 30 come from the first draw. A later draw only appends rows (31 onward). A row is removed only when its
+mutant does not build or its line is no longer in the design.
+
+## Draw
+
+`draw.sh` draws from the last commit, so edits in progress never reach the table. It exports `rtl/` and `dv/` of `HEAD`
+into `build/mutants/draw/tree`, lists the candidate lines of each unit, shuffles the control and datapath lists with
+`shuf --random-source=dv/mutants/seed`, and takes lines from the top of each list. With a table present it must be
+given the number of control and datapath rows to add, and it skips lines that already have a row.
+
+Blank, comment, declaration, port, instance, `begin`/`end`, loop header and reset-condition lines are never candidates,
+and neither are the lint sinks for unused fields. A line is control when it is an `if` condition, when its expression
+compares or combines conditions, when it assigns a flag constant, a one-bit signal or an enumerated state, or when the
+assigned name marks a valid, ready, enable, counter, pointer, state, fault or similar control signal. Every other
+candidate line is datapath. The split is made by these rules alone and is not reviewed by hand.
+
+The fault of a row is the first operator in the list below that applies to the line, starting at the position drawn
+for the row id (`shuf -r -i 0-999`, taken modulo 12) and wrapping around. An operator applies when it changes the text
+and the changed design still passes `verilator --lint-only -Wall`, both for the unit alone with its testbench waivers
+and for `fbd_top`. A line where no operator applies is passed over.
+
+| Order | Operator | Example |
+| ----- | -------- | ------- |
+| 1 | Invert an `if` condition | `if (a)` to `if (!a)` |
+| 2 | Swap `&&` and `\|\|` | `a && b` to `a \|\| b` |
+| 3 | Swap `==` and `!=` | `a == b` to `a != b` |
+| 4 | Move a relational bound | `a < b` to `a <= b` |
+| 5 | Add one to a constant, modulo its width | `1'b1` to `1'b0`, `'0` to `'1` |
+| 6 | Drop a term of a sum | `a + b` to `a` |
+| 7 | Replace an enable with `1'b1` | `if (load)` to `if (1'b1)` |
+| 8 | Swap the arms of a multiplexer | `s ? a : b` to `s ? b : a` |
+| 9 | Stick a bit or a copied value at 0 | `a[3]` to `1'b0`, `x = y` to `x = '0` |
+| 10 | Swap bitwise operators | `a \| b` to `a & b` |
+| 11 | Swap `+` and `-` | `a + b` to `a - b` |
+| 12 | Drop a negation | `!a` to `a` |
+
+## Run
+
+`run.py` (also `make mutants`) gives each row its own copy of `rtl/` and `dv/` under `build/mutants/<id>/`, replaces
+the line, lints the copy as the draw does, and runs the row's test in the copy with `BUILD_ROOT` inside it. Four rows
+run at a time, and every test is stopped after 1800 s of wall time.
+
+| Result | Meaning | Counts as |
+| ------ | ------- | --------- |
+| killed | The test failed on a check, an assertion or its own cycle watchdog | killed |
+| survived | The test passed | survived, unless waived |
+| waived | The test passed and the row is listed in `waivers.csv` | not a failure |
+| not applied | The old text is not at that line | not run |
+| build error | The copy does not lint or the test did not build | not run |
+| time-out | The wall-clock limit was reached | not run |
+| error | The test failed without a check, assertion or build message | not run |
+
+The run ends with `mutants: N killed, N survived, N not run` and fails when any row survived without a waiver or could
+not run. `--revision REV` takes the copy from a commit instead of the working tree, and `--ids` runs a subset.
+
+## Waivers
+
+`waivers.csv` holds at most two rows, as `id,reason`. A survivor may be waived only with a written reason, for example
+that it was proved equivalent to the design. Every other survivor needs a new test case in its unit testbench.
