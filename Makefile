@@ -34,8 +34,7 @@ test:
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)
 
 model:
-	@echo "model: the protocol models are not built yet" >&2
-	@exit 1
+	dv/formal/murphi/run.sh build/murphi
 
 clean:
 	rm -rf $(BUILD)
