@@ -262,9 +262,14 @@ module fbd_unpacker
   end
 
   // every launched fifo read is captured in the next cycle
+  // The constant indices keep the group ring as enabled flops; an indexed write would make it a memory.
   always_ff @(posedge clk) begin
-    if (capture_q) begin
-      data_q[op_entry_q][op_slot_q] <= fifo_unpacker_read_data;
+    for (int entry = 0; entry < Entries; entry++) begin
+      for (int slot = 0; slot < GroupSlots; slot++) begin
+        if (capture_q && op_entry_q == EntryBits'(entry) && op_slot_q == SlotBits'(slot)) begin
+          data_q[entry][slot] <= fifo_unpacker_read_data;
+        end
+      end
     end
   end
 
