@@ -9,6 +9,7 @@ module fbd_vector_checker
     localparam int unsigned DOT_CONTROL_BITS = VREG_INDEX_BITS + $bits(
         dot_base_e
     ) + ACC_INDEX_BITS + 2 + BIAS_BITS + SHIFT_BITS + 2 * LANE_BITS,
+    localparam int unsigned ACCUMULATE_CONTROL_BITS = VREG_INDEX_BITS + ACC_INDEX_BITS + 2 + SHIFT_BITS + 2 * LANE_BITS,
     localparam int unsigned ROUND_CONTROL_BITS = VREG_INDEX_BITS + 1 + SHIFT_BITS + 2 * LANE_BITS + 1
 ) (
     input logic clk,
@@ -44,7 +45,8 @@ module fbd_vector_checker
     input logic [LANES*DOT_TERMS_MAX*PRODUCT_BITS-1:0] product_2,
     input logic [DOT_CONTROL_BITS-1:0] dot_control_2,
     input logic [LANES*SUM_BITS-1:0] sum_3,
-    input logic [DOT_CONTROL_BITS-1:0] dot_control_3,
+    input logic [LANES*ACC_BITS-1:0] base_value_3,
+    input logic [ACCUMULATE_CONTROL_BITS-1:0] dot_control_3,
     input logic [LANES*ACC_BITS-1:0] total_4,
     input logic [ROUND_CONTROL_BITS-1:0] round_control_4,
 
@@ -79,7 +81,7 @@ module fbd_vector_checker
 
   assert_stage_3_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !dot_valid_3 |-> $stable(
-      {sum_3, dot_control_3}
+      {sum_3, base_value_3, dot_control_3}
   ));
 
   assert_stage_4_idle :
@@ -112,6 +114,7 @@ module fbd_vector_checker
         product_2,
         dot_control_2,
         sum_3,
+        base_value_3,
         dot_control_3,
         total_4,
         round_control_4,
@@ -184,6 +187,7 @@ bind fbd_vector fbd_vector_checker #(
     .product_2(product_2_q),
     .dot_control_2(dot_control_2_q),
     .sum_3(sum_3_q),
+    .base_value_3(base_value_3_q),
     .dot_control_3(dot_control_3_q),
     .total_4(total_4_q),
     .round_control_4(round_control_4_q),

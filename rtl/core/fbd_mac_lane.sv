@@ -10,14 +10,17 @@ module fbd_mac_lane
     output logic [DOT_TERMS_MAX-1:0][PRODUCT_BITS-1:0] product_1,
 
     // stage +2
-    input  logic [DOT_TERMS_MAX-1:0][PRODUCT_BITS-1:0] product_2,
-    output logic [     SUM_BITS-1:0]                   sum_2,
+    input logic [DOT_TERMS_MAX-1:0][PRODUCT_BITS-1:0] product_2,
+    output logic [SUM_BITS-1:0] sum_2,
+    input dot_base_e base_2,
+    input logic [BIAS_BITS-1:0] bias_2,
+    input logic [ACC_BITS-1:0] accumulator_2,
+    input logic bypass_2,
+    output logic [ACC_BITS-1:0] base_value_2,
 
     // stage +3
-    input logic [SUM_BITS-1:0] sum_3,
-    input dot_base_e base_3,
-    input logic [BIAS_BITS-1:0] bias_3,
-    input logic [ACC_BITS-1:0] accumulator_3,
+    input  logic [SUM_BITS-1:0] sum_3,
+    input  logic [ACC_BITS-1:0] base_value_3,
     output logic [ACC_BITS-1:0] total_3,
 
     // stage +4
@@ -49,16 +52,22 @@ module fbd_mac_lane
     sum_2 = sum;
   end
 
-  // accumulate, wrapping at ACC_BITS
+  // Select the base one stage early. The bypass from total_3 is kept as the
+  // last mux ahead of the +3 register because the sum arrives late.
   always_comb begin
-    logic [ACC_BITS-1:0] base_value;
-    unique case (base_3)
-      DOT_BASE_BIAS: base_value = ACC_BITS'(signed'(bias_3));
-      DOT_BASE_ACC:  base_value = accumulator_3;
-      default:       base_value = '0;
-    endcase
-    total_3 = base_value + ACC_BITS'(signed'(sum_3));
+    if (bypass_2) begin
+      base_value_2 = total_3;
+    end else begin
+      unique case (base_2)
+        DOT_BASE_BIAS: base_value_2 = ACC_BITS'(signed'(bias_2));
+        DOT_BASE_ACC:  base_value_2 = accumulator_2;
+        default:       base_value_2 = '0;
+      endcase
+    end
   end
+
+  // accumulate, wrapping at ACC_BITS
+  assign total_3 = base_value_3 + ACC_BITS'(signed'(sum_3));
 
   // Round half up as ((s >>> (shift - 1)) + 1) >>> 1, which equals
   // (s + 2^(shift-1)) >>> shift and needs only an incrementer here.

@@ -82,6 +82,17 @@ module fbd_vector
     logic [LANE_BITS-1:0] sat_hi;
   } dot_control_t;
 
+  // base and bias are used up in +2
+  typedef struct packed {
+    logic [VREG_INDEX_BITS-1:0] vd;
+    logic [ACC_INDEX_BITS-1:0] acc;
+    logic acc_write;
+    logic write_back;
+    logic [SHIFT_BITS-1:0] shift;
+    logic [LANE_BITS-1:0] sat_lo;
+    logic [LANE_BITS-1:0] sat_hi;
+  } accumulate_control_t;
+
   typedef struct packed {
     logic [VREG_INDEX_BITS-1:0] vd;
     logic shift_zero;
@@ -271,7 +282,7 @@ module fbd_vector
   logic write_valid_4_q;
   dot_control_t dot_control_1_q;
   dot_control_t dot_control_2_q;
-  dot_control_t dot_control_3_q;
+  accumulate_control_t dot_control_3_q;
   logic load_2;
   logic load_3;
   logic load_4;
@@ -343,11 +354,18 @@ module fbd_vector
   logic [LANES-1:0][DOT_TERMS_MAX-1:0][PRODUCT_BITS-1:0] product_2_q;
   logic [LANES-1:0][SUM_BITS-1:0] sum_2;
   logic [LANES-1:0][SUM_BITS-1:0] sum_3_q;
+  logic [LANES-1:0][ACC_BITS-1:0] base_value_2;
+  logic [LANES-1:0][ACC_BITS-1:0] base_value_3_q;
   logic [LANES-1:0][ACC_BITS-1:0] total_3;
   logic [ACC_COUNT-1:0][LANES-1:0][ACC_BITS-1:0] accumulator_q;
   logic [LANES-1:0][ACC_BITS-1:0] total_4_q;
   round_control_t round_control_4_q;
   vector_t dot_result_4;
+  logic accumulator_bypass_2;
+
+  // the product in +3 writes the accumulator that the one in +2 reads
+  assign accumulator_bypass_2 = dot_valid_3_q && dot_control_3_q.acc_write &&
+      (dot_control_2_q.base == DOT_BASE_ACC) && (dot_control_3_q.acc == dot_control_2_q.acc);
 
   for (genvar i = 0; i < LANES; i++) begin : gen_lane
     logic [DOT_TERMS_MAX-1:0][LANE_BITS-1:0] lane_operand_1;
@@ -365,10 +383,13 @@ module fbd_vector
         .product_1(product_1[i]),
         .product_2(product_2_q[i]),
         .sum_2(sum_2[i]),
+        .base_2(dot_control_2_q.base),
+        .bias_2(dot_control_2_q.bias),
+        .accumulator_2(accumulator_q[dot_control_2_q.acc][i]),
+        .bypass_2(accumulator_bypass_2),
+        .base_value_2(base_value_2[i]),
         .sum_3(sum_3_q[i]),
-        .base_3(dot_control_3_q.base),
-        .bias_3(dot_control_3_q.bias),
-        .accumulator_3(accumulator_q[dot_control_3_q.acc][i]),
+        .base_value_3(base_value_3_q[i]),
         .total_3(total_3[i]),
         .total_4(total_4_q[i]),
         .shift_zero_4(round_control_4_q.shift_zero),
@@ -388,16 +409,28 @@ module fbd_vector
     end
   end
 
-  // stage +3: sums
+  // stage +3: sums and bases
+  accumulate_control_t accumulate_control_2;
+
+  always_comb begin
+    accumulate_control_2.vd = dot_control_2_q.vd;
+    accumulate_control_2.acc = dot_control_2_q.acc;
+    accumulate_control_2.acc_write = dot_control_2_q.acc_write;
+    accumulate_control_2.write_back = dot_control_2_q.write_back;
+    accumulate_control_2.shift = dot_control_2_q.shift;
+    accumulate_control_2.sat_lo = dot_control_2_q.sat_lo;
+    accumulate_control_2.sat_hi = dot_control_2_q.sat_hi;
+  end
+
   always_ff @(posedge clk) begin
     if (load_3) begin
       sum_3_q <= sum_2;
-      dot_control_3_q <= dot_control_2_q;
+      base_value_3_q <= base_value_2;
+      dot_control_3_q <= accumulate_control_2;
     end
   end
 
-  // accumulators, read and written in stage +3 so that back-to-back
-  // products see each other
+  // accumulators, read in +2 and written in +3
   always_ff @(posedge clk) begin
     for (int a = 0; a < ACC_COUNT; a++) begin
       if (accumulator_write_3 && (dot_control_3_q.acc == ACC_INDEX_BITS'(a))) begin
