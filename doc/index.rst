@@ -7,6 +7,7 @@ Frostburg-DSP
    spec
    interface
    microarchitecture
+   dmem
    verification
    design_review
    known_issues

@@ -59,7 +59,7 @@ Pipeline stages
    * - +2
      -
      -
-     - five-product reduction
+     - five-product reduction, accumulator read and base select
      - window shifted at the end of this stage, first read of the next word launched
    * - +3
      -
@@ -71,6 +71,10 @@ Pipeline stages
      -
      - round, shift, saturate, write
      -
+
+The dot product's base (zero, the bias or accumulator ``acc``) is selected in +2 and registered. When the dot
+product in +3 writes the accumulator that the one in +2 reads, the +3 sum is forwarded into that register, so
+back-to-back accumulation runs at one per cycle.
 
 Each advance reads word ``k + 1`` of every stored line ahead into hold registers, so the shift always comes
 from registers and never from a macro output. The end-of-pass advance reads word 0 for the next pass, before

@@ -165,8 +165,8 @@ Units outside the core (stream FIFOs, host, data memory, DMA) keep running. The 
      - 2
      - every cycle
 
-The five data-memory latencies are provisional figures at or above the arbiter's bounds. They are fixed by the
-data memory's derivation and are parameters of ``fbd_pkg``.
+The five data-memory latencies are parameters of ``fbd_pkg``, each at or above the worst-case latency derived for
+its access in :doc:`dmem`.
 
 Data-memory port
 ~~~~~~~~~~~~~~~~
