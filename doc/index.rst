@@ -7,6 +7,7 @@ Frostburg-DSP
    spec
    interface
    microarchitecture
+   pixel
    dmem
    verification
    design_review

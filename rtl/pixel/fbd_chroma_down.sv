@@ -1,0 +1,201 @@
+module fbd_chroma_down
+  import fbd_pkg::*;
+  import fbd_pixel_pkg::*;
+#(
+    parameter int LANES = LANES_DEFAULT
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               scalar_core_stall,
+    input  logic                               pixel_down_issue_e,
+    input  logic                               pixel_down_line_start_e,
+    input  logic         [VREG_INDEX_BITS-1:0] pixel_down_vd_e,
+    input  logic         [LANES*LANE_BITS-1:0] vector_pixel_rdata_a,
+    input  logic         [LANES*LANE_BITS-1:0] vector_pixel_rdata_b,
+    input  chroma_down_t                       host_pixel_chroma_down,
+    input  logic         [LINE_WIDTH_BITS-1:0] host_pixel_line_width,
+    output logic                               down_pixel_write,
+    output logic         [VREG_INDEX_BITS-1:0] down_pixel_waddr,
+    output logic         [LANES*LANE_BITS-1:0] down_pixel_wdata
+);
+
+  localparam int Components = 2;
+  localparam int Half = DOWN_TAPS_HALF;
+  localparam int Outputs = LANES / 2;
+  localparam int CountBits = LINE_WIDTH_BITS + 1;
+  localparam int ProductBits = LANE_BITS + 9;
+  localparam int SumBits = ProductBits + 3;
+
+  typedef logic signed [LANE_BITS-1:0] sample_t;
+  typedef logic signed [ProductBits-1:0] product_t;
+
+  logic                               advance;
+  logic                               issue;
+
+  // line position
+  logic         [      CountBits-1:0] remaining_q;
+  logic         [      CountBits-1:0] remaining;
+  logic         [LINE_WIDTH_BITS-1:0] line_width;
+
+  // filter state per component: the newest word, the word before it and the
+  // last samples of the word before that
+  sample_t      [          LANES-1:0] incoming         [Components];
+  sample_t      [          LANES-1:0] replicated       [Components];
+  sample_t      [          LANES-1:0] current_q        [Components];
+  sample_t      [          LANES-1:0] previous_q       [Components];
+  sample_t      [           Half-1:0] tail_q           [Components];
+  chroma_down_t                       coefficients_q;
+
+  // stages
+  logic                               multiply_valid_q;
+  logic                               sum_valid_q;
+  logic         [VREG_INDEX_BITS-1:0] multiply_vd_q;
+  logic         [VREG_INDEX_BITS-1:0] sum_vd_q;
+  logic         [                2:0] shift_q;
+  product_t     [             Half:0] product_next     [Components] [Outputs];
+  product_t     [             Half:0] product_q        [Components] [Outputs];
+
+  assign advance = !scalar_core_stall;
+  assign issue = pixel_down_issue_e && advance;
+
+  // valid lanes of the incoming word
+  assign line_width = (host_pixel_line_width == '0) ? LINE_WIDTH_BITS'(1) : host_pixel_line_width;
+  assign remaining = pixel_down_line_start_e ? CountBits'(line_width) : remaining_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remaining_q <= '0;
+    end else if (issue) begin
+      remaining_q <= (remaining > CountBits'(LANES)) ? remaining - CountBits'(LANES) : '0;
+    end
+  end
+
+  // right edge replication
+  for (genvar component = 0; component < Components; component++) begin : g_edge
+    sample_t edge_sample;
+
+    assign incoming[component] = (component == 0) ? vector_pixel_rdata_a : vector_pixel_rdata_b;
+
+    always_comb begin
+      edge_sample = current_q[component][LANES-1];
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (remaining == CountBits'(lane + 1)) begin
+          edge_sample = incoming[component][lane];
+        end
+      end
+    end
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign replicated[component][lane] = (remaining > CountBits'(lane)) ?
+          incoming[component][lane] : edge_sample;
+    end
+
+  end
+
+  // left edge replication at line start
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      for (int component = 0; component < Components; component++) begin
+        current_q[component] <= replicated[component];
+        if (pixel_down_line_start_e) begin
+          previous_q[component] <= {LANES{replicated[component][0]}};
+          tail_q[component] <= {Half{replicated[component][0]}};
+        end else begin
+          previous_q[component] <= current_q[component];
+          tail_q[component] <= previous_q[component][LANES-1-:Half];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      coefficients_q <= host_pixel_chroma_down;
+    end
+  end
+
+  // stage valid bits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      multiply_valid_q <= 1'b0;
+      sum_valid_q <= 1'b0;
+    end else if (advance) begin
+      multiply_valid_q <= issue;
+      sum_valid_q <= multiply_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      multiply_vd_q <= pixel_down_vd_e;
+    end
+    if (advance && multiply_valid_q) begin
+      sum_vd_q <= multiply_vd_q;
+      shift_q  <= coefficients_q.shift;
+    end
+  end
+
+  // symmetric taps around the even samples of the previous word
+  for (genvar component = 0; component < Components; component++) begin : g_filter
+    sample_t [LANES+2*Half-1:0] line;
+
+    assign line = {current_q[component][Half-1:0], previous_q[component], tail_q[component]};
+
+    for (genvar output_index = 0; output_index < Outputs; output_index++) begin : g_output
+      localparam int Centre = 2 * output_index + Half;
+
+      logic signed [LANE_BITS:0] pair[Half:1];
+      product_t product[Half:0];
+
+      for (genvar tap = 1; tap <= Half; tap++) begin : g_pair
+        assign pair[tap] = (LANE_BITS + 1)'(line[Centre-tap]) + (LANE_BITS + 1)'(line[Centre+tap]);
+      end
+
+      assign product[0] = ProductBits'(line[Centre]) * ProductBits'(coefficients_q.c0);
+      assign product[1] = ProductBits'(pair[1]) * ProductBits'(coefficients_q.c1);
+      assign product[2] = ProductBits'(pair[2]) * ProductBits'(coefficients_q.c2);
+      assign product[3] = ProductBits'(pair[3]) * ProductBits'(coefficients_q.c3);
+
+      assign product_next[component][output_index] = {
+        product[3], product[2], product[1], product[0]
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && multiply_valid_q) begin
+      product_q <= product_next;
+    end
+  end
+
+  // sum, round, shift and saturate; Cb and Cr of one pixel sit in adjacent lanes
+  for (genvar output_index = 0; output_index < Outputs; output_index++) begin : g_sum
+    for (genvar component = 0; component < Components; component++) begin : g_component
+      logic signed [SumBits-1:0] total;
+      logic signed [SumBits-1:0] shifted;
+      logic signed [SumBits-1:0] rounding;
+
+      assign rounding = (shift_q == '0) ? '0 : SumBits'(1) <<< (shift_q - 3'd1);
+      assign total = SumBits'(product_q[component][output_index][0]) +
+          SumBits'(product_q[component][output_index][1]) +
+          SumBits'(product_q[component][output_index][2]) +
+          SumBits'(product_q[component][output_index][3]) + rounding;
+      assign shifted = total >>> shift_q;
+
+      always_comb begin
+        if (shifted > SumBits'(32767)) begin
+          down_pixel_wdata[(2*output_index+component)*LANE_BITS+:LANE_BITS] = 16'h7fff;
+        end else if (shifted < -SumBits'(32768)) begin
+          down_pixel_wdata[(2*output_index+component)*LANE_BITS+:LANE_BITS] = 16'h8000;
+        end else begin
+          down_pixel_wdata[(2*output_index+component)*LANE_BITS+:LANE_BITS] =
+              shifted[LANE_BITS-1:0];
+        end
+      end
+    end
+  end
+
+  assign down_pixel_write = advance && sum_valid_q;
+  assign down_pixel_waddr = sum_vd_q;
+
+endmodule

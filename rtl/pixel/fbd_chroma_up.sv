@@ -1,0 +1,181 @@
+module fbd_chroma_up
+  import fbd_pkg::*;
+  import fbd_pixel_pkg::*;
+#(
+    parameter int LANES = LANES_DEFAULT
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             scalar_core_stall,
+    input  logic                             pixel_up_issue_e,
+    input  logic                             pixel_up_line_start_e,
+    input  logic                             pixel_up_component_e,
+    input  logic       [VREG_INDEX_BITS-1:0] pixel_up_vd_e,
+    input  logic       [LANES*LANE_BITS-1:0] vector_pixel_rdata_a,
+    input  chroma_up_t                       host_pixel_chroma_up,
+    input  logic       [LINE_WIDTH_BITS-1:0] host_pixel_line_width,
+    output logic                             up_pixel_write,
+    output logic       [VREG_INDEX_BITS-1:0] up_pixel_waddr,
+    output logic       [LANES*LANE_BITS-1:0] up_pixel_wdata
+);
+
+  localparam int Components = 2;
+  localparam int Samples = LANES / 2;
+  localparam int CountBits = LINE_WIDTH_BITS + 1;
+  localparam int ProductBits = LANE_BITS + 9;
+  localparam int SumBits = ProductBits + 2;
+
+  typedef logic signed [LANE_BITS-1:0] sample_t;
+  typedef logic signed [ProductBits-1:0] product_t;
+
+  logic                             advance;
+  logic                             issue;
+  logic       [LINE_WIDTH_BITS-1:0] line_width;
+
+  // line position and filter state per component
+  logic       [      CountBits-1:0] remaining_q          [Components];
+  logic       [      CountBits-1:0] remaining;
+  sample_t    [        Samples-1:0] incoming;
+  sample_t    [        Samples-1:0] replicated;
+  sample_t                          edge_sample;
+  sample_t    [        Samples-1:0] current_q            [Components];
+  sample_t    [        Samples-1:0] previous_q           [Components];
+  sample_t                          tail_q               [Components];
+  chroma_up_t                       coefficients_q;
+  sample_t    [        Samples+2:0] line;
+
+  // stages
+  logic                             multiply_valid_q;
+  logic                             sum_valid_q;
+  logic                             multiply_component_q;
+  logic       [VREG_INDEX_BITS-1:0] multiply_vd_q;
+  logic       [VREG_INDEX_BITS-1:0] sum_vd_q;
+  logic       [                3:0] shift_q;
+  sample_t    [        Samples-1:0] even_next;
+  product_t   [                1:0] product_next         [   Samples];
+  sample_t    [        Samples-1:0] even_q;
+  product_t   [                1:0] product_q            [   Samples];
+
+  assign advance = !scalar_core_stall;
+  assign issue   = pixel_up_issue_e && advance;
+
+  // samples of one component, sample j co-sited with pixel 2j
+  for (genvar sample = 0; sample < Samples; sample ++) begin : g_incoming
+    assign incoming[sample] = vector_pixel_rdata_a[(2*sample+pixel_up_component_e)*LANE_BITS+:LANE_BITS];
+  end
+
+  assign line_width = (host_pixel_line_width == '0) ? LINE_WIDTH_BITS'(1) : host_pixel_line_width;
+  assign remaining = pixel_up_line_start_e ? CountBits'(line_width) :
+      remaining_q[pixel_up_component_e];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remaining_q <= '{default: '0};
+    end else if (issue) begin
+      remaining_q[pixel_up_component_e] <= (remaining > CountBits'(LANES)) ?
+          remaining - CountBits'(LANES) : '0;
+    end
+  end
+
+  // right edge: samples at or past the line width repeat the last sample
+  always_comb begin
+    edge_sample = current_q[pixel_up_component_e][Samples-1];
+    for (int sample = 0; sample < Samples; sample ++) begin
+      if (remaining > CountBits'(2 * sample)) begin
+        edge_sample = incoming[sample];
+      end
+    end
+  end
+
+  for (genvar sample = 0; sample < Samples; sample ++) begin : g_replicate
+    assign replicated[sample] = (remaining > CountBits'(2 * sample)) ? incoming[sample] : edge_sample;
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      current_q[pixel_up_component_e] <= replicated;
+      if (pixel_up_line_start_e) begin
+        previous_q[pixel_up_component_e] <= {Samples{replicated[0]}};
+        tail_q[pixel_up_component_e] <= replicated[0];
+      end else begin
+        previous_q[pixel_up_component_e] <= current_q[pixel_up_component_e];
+        tail_q[pixel_up_component_e] <= previous_q[pixel_up_component_e][Samples-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      coefficients_q <= host_pixel_chroma_up;
+      multiply_component_q <= pixel_up_component_e;
+      multiply_vd_q <= pixel_up_vd_e;
+    end
+  end
+
+  // stage valid bits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      multiply_valid_q <= 1'b0;
+      sum_valid_q <= 1'b0;
+    end else if (advance) begin
+      multiply_valid_q <= issue;
+      sum_valid_q <= multiply_valid_q;
+    end
+  end
+
+  // even pixels take the co-sited sample, odd pixels the four-tap interpolation
+  assign line = {
+    current_q[multiply_component_q][1:0],
+    previous_q[multiply_component_q],
+    tail_q[multiply_component_q]
+  };
+
+  for (genvar sample = 0; sample < Samples; sample ++) begin : g_multiply
+    logic signed [LANE_BITS:0] inner;
+    logic signed [LANE_BITS:0] outer;
+    product_t inner_product;
+    product_t outer_product;
+
+    assign inner = (LANE_BITS + 1)'(line[sample+1]) + (LANE_BITS + 1)'(line[sample+2]);
+    assign outer = (LANE_BITS + 1)'(line[sample]) + (LANE_BITS + 1)'(line[sample+3]);
+    assign inner_product = ProductBits'(inner) * ProductBits'(coefficients_q.u0);
+    assign outer_product = ProductBits'(outer) * ProductBits'(coefficients_q.u1);
+
+    assign even_next[sample] = line[sample+1];
+    assign product_next[sample] = {outer_product, inner_product};
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && multiply_valid_q) begin
+      even_q <= even_next;
+      product_q <= product_next;
+      sum_vd_q <= multiply_vd_q;
+      shift_q <= coefficients_q.shift;
+    end
+  end
+
+  for (genvar sample = 0; sample < Samples; sample ++) begin : g_sum
+    logic signed [SumBits-1:0] rounding;
+    logic signed [SumBits-1:0] total;
+    logic signed [SumBits-1:0] shifted;
+
+    assign rounding = (shift_q == '0) ? '0 : SumBits'(1) <<< (shift_q - 4'd1);
+    assign total = SumBits'(product_q[sample][0]) + SumBits'(product_q[sample][1]) + rounding;
+    assign shifted = total >>> shift_q;
+    assign up_pixel_wdata[2*sample*LANE_BITS+:LANE_BITS] = even_q[sample];
+
+    always_comb begin
+      if (shifted > SumBits'(32767)) begin
+        up_pixel_wdata[(2*sample+1)*LANE_BITS+:LANE_BITS] = 16'h7fff;
+      end else if (shifted < -SumBits'(32768)) begin
+        up_pixel_wdata[(2*sample+1)*LANE_BITS+:LANE_BITS] = 16'h8000;
+      end else begin
+        up_pixel_wdata[(2*sample+1)*LANE_BITS+:LANE_BITS] = shifted[LANE_BITS-1:0];
+      end
+    end
+  end
+
+  assign up_pixel_write = advance && sum_valid_q;
+  assign up_pixel_waddr = sum_vd_q;
+
+endmodule

@@ -1,0 +1,282 @@
+module fbd_gamma
+  import fbd_pkg::*;
+  import fbd_pixel_pkg::*;
+#(
+    parameter int LANES = LANES_DEFAULT
+) (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             scalar_core_stall,
+    input  logic                                             pixel_gamma_issue_e,
+    input  logic [GAMMA_TABLE_BITS-1:0]                      pixel_gamma_table_e,
+    input  logic [ VREG_INDEX_BITS-1:0]                      pixel_gamma_vd_e,
+    input  logic [ LANES*LANE_BITS-1:0]                      vector_pixel_rdata_a,
+    input  logic                                             tables_gamma_active_bank,
+    output logic                                             gamma_tables_read,
+    output logic                                             gamma_tables_read_bank,
+    output logic [    GAMMA_COPIES-1:0][GAMMA_ADDR_BITS-1:0] gamma_tables_read_address,
+    output logic                                             gamma_tables_capture_bank,
+    input  logic [    GAMMA_COPIES-1:0][ GAMMA_ROW_BITS-1:0] tables_gamma_read_data,
+    input  logic [    GAMMA_TABLES-1:0][      LANE_BITS-1:0] tables_gamma_zero,
+    output logic                                             gamma_pixel_write,
+    output logic [ VREG_INDEX_BITS-1:0]                      gamma_pixel_waddr,
+    output logic [ LANES*LANE_BITS-1:0]                      gamma_pixel_wdata,
+    output logic                                             gamma_pixel_busy
+);
+
+  localparam int Halves = LANES / GAMMA_COPIES;
+  localparam int Entries = 2;
+  localparam int Stages = L_GAMMA - 1;
+  localparam int MultiplyStage = 3;
+  localparam int AddStage = 4;
+  localparam int WriteStage = 5;
+
+  typedef struct packed {
+    logic [GAMMA_FRACTION_BITS-1:0] fraction;
+    logic                           zero;
+  } gamma_point_t;
+
+  typedef struct packed {
+    logic signed [LANE_BITS-1:0] term;
+    logic                        round;
+    logic [LANE_BITS-1:0]        base;
+    logic                        zero;
+  } gamma_product_t;
+
+  logic                                                       advance;
+  logic                                                       gamma_issue;
+
+  // issue
+  logic           [           LANES-1:0][      LANE_BITS-1:0] operand_q;
+  logic                                                       entry_next_q;
+  logic                                                       busy_q;
+  logic                                                       read_bank_q;
+  logic           [GAMMA_TABLE_BITS-1:0]                      read_table_q;
+  logic                                                       read_entry_q;
+
+  // table reads, which run whether or not the core is stalled
+  logic           [          Halves-1:0]                      read_half_q;
+  logic           [          Halves-1:0]                      capture_half_q;
+  logic                                                       capture_entry_q;
+  logic                                                       capture_bank_q;
+  logic                                                       read_half;
+  gamma_point_t   [    GAMMA_COPIES-1:0]                      read_point;
+  gamma_point_t   [    GAMMA_COPIES-1:0]                      hold_point_q    [Entries] [Halves];
+  gamma_row_t     [    GAMMA_COPIES-1:0]                      hold_row_q      [Entries] [Halves];
+  logic           [       LANE_BITS-1:0]                      hold_zero_q     [Entries];
+
+  // issue-cycle stages
+  logic           [            Stages:1]                      stage_valid_q;
+  logic           [            Stages:1]                      stage_entry_q;
+  logic           [            Stages:1][VREG_INDEX_BITS-1:0] stage_vd_q;
+
+  // multiply and add
+  logic                                                       multiply;
+  logic                                                       multiply_entry;
+  logic                                                       multiply_half;
+  gamma_product_t [    GAMMA_COPIES-1:0]                      product_next;
+  gamma_product_t [    GAMMA_COPIES-1:0]                      product_q;
+  logic           [       LANE_BITS-1:0]                      zero_value_q;
+  logic           [    GAMMA_COPIES-1:0][      LANE_BITS-1:0] sum;
+  logic           [    GAMMA_COPIES-1:0][      LANE_BITS-1:0] result_low_q;
+
+  assign advance = !scalar_core_stall;
+  assign gamma_issue = pixel_gamma_issue_e && advance;
+
+  // issue
+  always_ff @(posedge clk) begin
+    if (gamma_issue) begin
+      operand_q <= vector_pixel_rdata_a;
+      read_bank_q <= tables_gamma_active_bank;
+      read_table_q <= pixel_gamma_table_e;
+      read_entry_q <= entry_next_q;
+    end
+  end
+
+  // the slot stays busy until the next bundle issues
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_next_q <= 1'b0;
+      busy_q <= 1'b0;
+    end else begin
+      if (gamma_issue) begin
+        entry_next_q <= !entry_next_q;
+      end
+      if (advance) begin
+        busy_q <= gamma_issue;
+      end
+    end
+  end
+
+  assign gamma_pixel_busy = busy_q;
+
+  // read sequence
+  // Both halves are read in the two cycles after issue even while the core is
+  // stalled, so a swap never leaves an old-bank read waiting on back-pressure.
+  // The two hold entries keep a stalled gamma's rows while the next one reads.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_half_q <= '0;
+      capture_half_q <= '0;
+    end else begin
+      read_half_q <= Halves'({read_half_q, gamma_issue});
+      capture_half_q <= read_half_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|read_half_q) begin
+      capture_entry_q <= read_entry_q;
+      capture_bank_q  <= read_bank_q;
+    end
+  end
+
+  assign read_half = (Halves > 1) && read_half_q[Halves-1];
+  assign gamma_tables_read = |read_half_q;
+  assign gamma_tables_read_bank = read_bank_q;
+  assign gamma_tables_capture_bank = capture_bank_q;
+
+  // segment index and fraction
+  for (genvar copy = 0; copy < GAMMA_COPIES; copy++) begin : g_index
+    logic [         LANE_BITS-1:0] value;
+    logic [                   3:0] position;
+    logic [         LANE_BITS-1:0] normalised;
+    logic [GAMMA_SEGMENT_BITS-1:0] segment;
+
+    assign value = operand_q[(Halves>1&&read_half)?copy+GAMMA_COPIES : copy];
+
+    always_comb begin
+      position = '0;
+      for (int bit_index = 0; bit_index < LANE_BITS; bit_index++) begin
+        if (value[bit_index]) begin
+          position = 4'(bit_index);
+        end
+      end
+    end
+
+    assign normalised = value << (4'd15 - position);
+    assign segment = {position, normalised[14:12]};
+    assign gamma_tables_read_address[copy] = {read_table_q, segment};
+    assign read_point[copy] = '{
+            fraction: normalised[GAMMA_FRACTION_BITS-1:0],
+            zero: !normalised[15]
+        };
+  end
+
+  // hold registers, one per half and entry
+  always_ff @(posedge clk) begin
+    for (int half = 0; half < Halves; half++) begin
+      if (read_half_q[half]) begin
+        hold_point_q[read_entry_q][half] <= read_point;
+      end
+      if (capture_half_q[half]) begin
+        hold_row_q[capture_entry_q][half] <= tables_gamma_read_data;
+      end
+    end
+    if (read_half_q[0]) begin
+      hold_zero_q[read_entry_q] <= tables_gamma_zero[read_table_q];
+    end
+  end
+
+  // issue-cycle stages
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+    end else if (advance) begin
+      stage_valid_q <= {stage_valid_q[Stages-1:1], gamma_issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gamma_issue) begin
+      stage_entry_q[1] <= entry_next_q;
+      stage_vd_q[1] <= pixel_gamma_vd_e;
+    end
+    for (int stage = 1; stage < Stages; stage++) begin
+      if (advance && stage_valid_q[stage]) begin
+        stage_entry_q[stage+1] <= stage_entry_q[stage];
+        stage_vd_q[stage+1] <= stage_vd_q[stage];
+      end
+    end
+  end
+
+  // slope multiply, lanes of the low half first
+  assign multiply_half = (Halves > 1) && stage_valid_q[AddStage];
+  assign multiply = advance && (stage_valid_q[MultiplyStage] || multiply_half);
+  assign multiply_entry = multiply_half ? stage_entry_q[AddStage] : stage_entry_q[MultiplyStage];
+
+  for (genvar copy = 0; copy < GAMMA_COPIES; copy++) begin : g_multiply
+    gamma_point_t                                     point;
+    gamma_row_t                                       row;
+    logic signed  [            GAMMA_FRACTION_BITS:0] fraction;
+    logic signed  [LANE_BITS+GAMMA_FRACTION_BITS-1:0] product;
+
+    if (Halves > 1) begin : g_two_halves
+      assign point = hold_point_q[multiply_entry][multiply_half][copy];
+      assign row   = hold_row_q[multiply_entry][multiply_half][copy];
+    end else begin : g_one_half
+      assign point = hold_point_q[multiply_entry][0][copy];
+      assign row   = hold_row_q[multiply_entry][0][copy];
+    end
+
+    assign fraction = {1'b0, point.fraction};
+
+    // the fraction is below 2^12, so the product fits in 28 bits
+    assign product = (LANE_BITS + GAMMA_FRACTION_BITS)'(row.slope) *
+        (LANE_BITS + GAMMA_FRACTION_BITS)'(fraction);
+
+    assign product_next[copy] = '{
+            term: product[LANE_BITS+GAMMA_FRACTION_BITS-1:GAMMA_FRACTION_BITS],
+            round: product[GAMMA_FRACTION_BITS-1],
+            base: row.base,
+            zero: point.zero
+        };
+  end
+
+  always_ff @(posedge clk) begin
+    if (multiply) begin
+      product_q <= product_next;
+      zero_value_q <= hold_zero_q[multiply_entry];
+    end
+  end
+
+  // rounded add and clamp
+  for (genvar copy = 0; copy < GAMMA_COPIES; copy++) begin : g_add
+    logic signed [LANE_BITS+1:0] total;
+
+    assign total = $signed(
+        {2'b00, product_q[copy].base}
+    ) + (LANE_BITS + 2)'(product_q[copy].term) + $signed(
+        {{(LANE_BITS + 1) {1'b0}}, product_q[copy].round}
+    );
+
+    always_comb begin
+      if (product_q[copy].zero) begin
+        sum[copy] = zero_value_q;
+      end else if (total < 0) begin
+        sum[copy] = '0;
+      end else if (total[LANE_BITS]) begin
+        sum[copy] = '1;
+      end else begin
+        sum[copy] = total[LANE_BITS-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && stage_valid_q[AddStage]) begin
+      result_low_q <= sum;
+    end
+  end
+
+  // write port P
+  assign gamma_pixel_write = advance && stage_valid_q[WriteStage];
+  assign gamma_pixel_waddr = stage_vd_q[WriteStage];
+
+  if (Halves > 1) begin : g_two_halves
+    assign gamma_pixel_wdata = {sum, result_low_q};
+  end else begin : g_one_half
+    assign gamma_pixel_wdata = result_low_q;
+  end
+
+endmodule
