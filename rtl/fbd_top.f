@@ -1,4 +1,5 @@
 rtl/fbd_pkg.sv
+rtl/pixel/fbd_pixel_pkg.sv
 rtl/core/fbd_scalar_pkg.sv
 rtl/common/fbd_clock_gate.sv
 rtl/common/fbd_fifo.sv
@@ -22,6 +23,11 @@ rtl/core/fbd_mac_lane.sv
 rtl/core/fbd_vector.sv
 rtl/core/fbd_window_row.sv
 rtl/core/fbd_window.sv
+rtl/pixel/fbd_gamma_tables.sv
+rtl/pixel/fbd_gamma.sv
+rtl/pixel/fbd_chroma_down.sv
+rtl/pixel/fbd_chroma_up.sv
+rtl/pixel/fbd_pixel.sv
 rtl/core/fbd_core.sv
 rtl/stream/fbd_unpacker.sv
 rtl/stream/fbd_stream_in.sv

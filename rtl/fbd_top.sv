@@ -1,5 +1,6 @@
 module fbd_top
   import fbd_pkg::*;
+  import fbd_pixel_pkg::*;
 #(
     parameter int unsigned LANES = LANES_DEFAULT,
     parameter int unsigned WIN_ROWS = WIN_ROWS_DEFAULT,
@@ -23,56 +24,56 @@ module fbd_top
     output logic                 m_axis_tuser,
 
     // system memory master
-    output logic [  AXI_ID_BITS-1:0] m_axi_awid,
-    output logic [AXI_ADDR_BITS-1:0] m_axi_awaddr,
-    output logic [              7:0] m_axi_awlen,
-    output logic [              2:0] m_axi_awsize,
-    output logic [              1:0] m_axi_awburst,
-    output logic                     m_axi_awvalid,
-    input  logic                     m_axi_awready,
-    output logic [AXI_DATA_BITS-1:0] m_axi_wdata,
+    output logic [    AXI_ID_BITS-1:0] m_axi_awid,
+    output logic [  AXI_ADDR_BITS-1:0] m_axi_awaddr,
+    output logic [                7:0] m_axi_awlen,
+    output logic [                2:0] m_axi_awsize,
+    output logic [                1:0] m_axi_awburst,
+    output logic                       m_axi_awvalid,
+    input  logic                       m_axi_awready,
+    output logic [  AXI_DATA_BITS-1:0] m_axi_wdata,
     output logic [AXI_DATA_BITS/8-1:0] m_axi_wstrb,
-    output logic                     m_axi_wlast,
-    output logic                     m_axi_wvalid,
-    input  logic                     m_axi_wready,
-    input  logic [  AXI_ID_BITS-1:0] m_axi_bid,
-    input  logic [              1:0] m_axi_bresp,
-    input  logic                     m_axi_bvalid,
-    output logic                     m_axi_bready,
-    output logic [  AXI_ID_BITS-1:0] m_axi_arid,
-    output logic [AXI_ADDR_BITS-1:0] m_axi_araddr,
-    output logic [              7:0] m_axi_arlen,
-    output logic [              2:0] m_axi_arsize,
-    output logic [              1:0] m_axi_arburst,
-    output logic                     m_axi_arvalid,
-    input  logic                     m_axi_arready,
-    input  logic [  AXI_ID_BITS-1:0] m_axi_rid,
-    input  logic [AXI_DATA_BITS-1:0] m_axi_rdata,
-    input  logic [              1:0] m_axi_rresp,
-    input  logic                     m_axi_rlast,
-    input  logic                     m_axi_rvalid,
-    output logic                     m_axi_rready,
+    output logic                       m_axi_wlast,
+    output logic                       m_axi_wvalid,
+    input  logic                       m_axi_wready,
+    input  logic [    AXI_ID_BITS-1:0] m_axi_bid,
+    input  logic [                1:0] m_axi_bresp,
+    input  logic                       m_axi_bvalid,
+    output logic                       m_axi_bready,
+    output logic [    AXI_ID_BITS-1:0] m_axi_arid,
+    output logic [  AXI_ADDR_BITS-1:0] m_axi_araddr,
+    output logic [                7:0] m_axi_arlen,
+    output logic [                2:0] m_axi_arsize,
+    output logic [                1:0] m_axi_arburst,
+    output logic                       m_axi_arvalid,
+    input  logic                       m_axi_arready,
+    input  logic [    AXI_ID_BITS-1:0] m_axi_rid,
+    input  logic [  AXI_DATA_BITS-1:0] m_axi_rdata,
+    input  logic [                1:0] m_axi_rresp,
+    input  logic                       m_axi_rlast,
+    input  logic                       m_axi_rvalid,
+    output logic                       m_axi_rready,
 
     // host slave
-    input  logic [AXIL_ADDR_BITS-1:0] s_axil_awaddr,
-    input  logic [               2:0] s_axil_awprot,
-    input  logic                      s_axil_awvalid,
-    output logic                      s_axil_awready,
-    input  logic [AXIL_DATA_BITS-1:0] s_axil_wdata,
+    input  logic [  AXIL_ADDR_BITS-1:0] s_axil_awaddr,
+    input  logic [                 2:0] s_axil_awprot,
+    input  logic                        s_axil_awvalid,
+    output logic                        s_axil_awready,
+    input  logic [  AXIL_DATA_BITS-1:0] s_axil_wdata,
     input  logic [AXIL_DATA_BITS/8-1:0] s_axil_wstrb,
-    input  logic                      s_axil_wvalid,
-    output logic                      s_axil_wready,
-    output logic [               1:0] s_axil_bresp,
-    output logic                      s_axil_bvalid,
-    input  logic                      s_axil_bready,
-    input  logic [AXIL_ADDR_BITS-1:0] s_axil_araddr,
-    input  logic [               2:0] s_axil_arprot,
-    input  logic                      s_axil_arvalid,
-    output logic                      s_axil_arready,
-    output logic [AXIL_DATA_BITS-1:0] s_axil_rdata,
-    output logic [               1:0] s_axil_rresp,
-    output logic                      s_axil_rvalid,
-    input  logic                      s_axil_rready,
+    input  logic                        s_axil_wvalid,
+    output logic                        s_axil_wready,
+    output logic [                 1:0] s_axil_bresp,
+    output logic                        s_axil_bvalid,
+    input  logic                        s_axil_bready,
+    input  logic [  AXIL_ADDR_BITS-1:0] s_axil_araddr,
+    input  logic [                 2:0] s_axil_arprot,
+    input  logic                        s_axil_arvalid,
+    output logic                        s_axil_arready,
+    output logic [  AXIL_DATA_BITS-1:0] s_axil_rdata,
+    output logic [                 1:0] s_axil_rresp,
+    output logic                        s_axil_rvalid,
+    input  logic                        s_axil_rready,
 
     output logic irq
 );
@@ -103,6 +104,20 @@ module fbd_top
   logic [BUNDLE_BITS-1:0] host_fetch_imem_wdata;
   logic fetch_host_imem_rvalid;
   logic [BUNDLE_BITS-1:0] fetch_host_imem_rdata;
+
+  // host and pixel slot
+  logic host_pixel_gamma_write;
+  logic [GAMMA_HOST_ADDR_BITS-1:0] host_pixel_gamma_address;
+  logic [31:0] host_pixel_gamma_wdata;
+  logic pixel_host_gamma_ready;
+  logic host_pixel_gamma_arm_write;
+  logic host_pixel_gamma_arm;
+  logic pixel_host_gamma_armed;
+  logic pixel_host_gamma_bank;
+  logic pixel_host_gamma_swap;
+  chroma_down_t host_pixel_chroma_down;
+  chroma_up_t host_pixel_chroma_up;
+  logic [LINE_WIDTH_BITS-1:0] host_pixel_line_width;
 
   // core to host
   logic [11:0] scalar_host_csr_raddr;
@@ -162,6 +177,9 @@ module fbd_top
   logic trace_vrf_write_v;
   logic [VREG_INDEX_BITS-1:0] trace_vrf_index_v;
   logic [VECTOR_WIDTH-1:0] trace_vrf_data_v;
+  logic trace_vrf_write_p;
+  logic [VREG_INDEX_BITS-1:0] trace_vrf_index_p;
+  logic [VECTOR_WIDTH-1:0] trace_vrf_data_p;
   logic trace_error;
   cause_e trace_cause;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -229,6 +247,18 @@ module fbd_top
       .host_fetch_imem_wdata       (host_fetch_imem_wdata),
       .fetch_host_imem_rvalid      (fetch_host_imem_rvalid),
       .fetch_host_imem_rdata       (fetch_host_imem_rdata),
+      .host_pixel_gamma_write      (host_pixel_gamma_write),
+      .host_pixel_gamma_address    (host_pixel_gamma_address),
+      .host_pixel_gamma_wdata      (host_pixel_gamma_wdata),
+      .pixel_host_gamma_ready      (pixel_host_gamma_ready),
+      .host_pixel_gamma_arm_write  (host_pixel_gamma_arm_write),
+      .host_pixel_gamma_arm        (host_pixel_gamma_arm),
+      .pixel_host_gamma_armed      (pixel_host_gamma_armed),
+      .pixel_host_gamma_bank       (pixel_host_gamma_bank),
+      .pixel_host_gamma_swap       (pixel_host_gamma_swap),
+      .host_pixel_chroma_down      (host_pixel_chroma_down),
+      .host_pixel_chroma_up        (host_pixel_chroma_up),
+      .host_pixel_line_width       (host_pixel_line_width),
       .scalar_host_csr_raddr       (scalar_host_csr_raddr),
       .scalar_host_csr_write       (scalar_host_csr_write),
       .scalar_host_csr_waddr       (scalar_host_csr_waddr),
@@ -257,6 +287,7 @@ module fbd_top
   ) u_core (
       .clk                             (clk),
       .rst_n                           (core_rst_n),
+      .system_rst_n                    (system_rst_n),
       .host_scalar_run                 (host_scalar_run),
       .host_scalar_halt                (host_scalar_halt),
       .host_scalar_start_pc            (host_scalar_start_pc),
@@ -285,8 +316,21 @@ module fbd_top
       .scalar_host_halt_event          (scalar_host_halt_event),
       .scalar_host_line_start          (scalar_host_line_start),
       .scalar_host_line_stop           (scalar_host_line_stop),
+      .host_pixel_gamma_write          (host_pixel_gamma_write),
+      .host_pixel_gamma_address        (host_pixel_gamma_address),
+      .host_pixel_gamma_wdata          (host_pixel_gamma_wdata),
+      .pixel_host_gamma_ready          (pixel_host_gamma_ready),
+      .host_pixel_gamma_arm_write      (host_pixel_gamma_arm_write),
+      .host_pixel_gamma_arm            (host_pixel_gamma_arm),
+      .pixel_host_gamma_armed          (pixel_host_gamma_armed),
+      .pixel_host_gamma_bank           (pixel_host_gamma_bank),
+      .pixel_host_gamma_swap           (pixel_host_gamma_swap),
+      .host_pixel_chroma_down          (host_pixel_chroma_down),
+      .host_pixel_chroma_up            (host_pixel_chroma_up),
+      .host_pixel_line_width           (host_pixel_line_width),
       .stream_in_scalar_pop_ready      (stream_in_scalar_pop_ready),
       .stream_in_scalar_pop_data       (stream_in_scalar_pop_data),
+      .stream_in_scalar_pop_frame_start(stream_in_scalar_pop_frame_start),
       .stream_in_scalar_wfl_ready      (stream_in_scalar_wfl_ready),
       .stream_in_scalar_wff_ready      (stream_in_scalar_wff_ready),
       .scalar_stream_in_pop_e          (scalar_stream_in_pop_e),
@@ -315,6 +359,9 @@ module fbd_top
       .trace_vrf_write_v               (trace_vrf_write_v),
       .trace_vrf_index_v               (trace_vrf_index_v),
       .trace_vrf_data_v                (trace_vrf_data_v),
+      .trace_vrf_write_p               (trace_vrf_write_p),
+      .trace_vrf_index_p               (trace_vrf_index_p),
+      .trace_vrf_data_p                (trace_vrf_data_p),
       .trace_error                     (trace_error),
       .trace_cause                     (trace_cause)
   );
@@ -378,7 +425,6 @@ module fbd_top
     m_axi_rresp,
     m_axi_rlast,
     m_axi_rvalid,
-    stream_in_scalar_pop_frame_start,
     scalar_dmem_req_valid,
     scalar_dmem_req
   };

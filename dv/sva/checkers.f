@@ -3,6 +3,7 @@ dv/sva/fbd_fetch_checker.sv
 dv/sva/fbd_scalar_checker.sv
 dv/sva/fbd_vector_checker.sv
 dv/sva/fbd_window_checker.sv
+dv/sva/fbd_pixel_checker.sv
 dv/sva/fbd_axis_checker.sv
 dv/sva/fbd_axil_checker.sv
 dv/sva/fbd_stream_in_checker.sv

@@ -14,6 +14,9 @@ module fbd_scalar_checker
     input logic     scalar_host_halt_event,
     input logic     scalar_host_csr_write,
     input logic     scalar_vector_issue_e,
+    input logic     scalar_pixel_issue_e,
+    input logic     pixel_scalar_busy,
+    input logic     scalar_pixel_pop_frame_start_e,
     input logic     scalar_stream_in_pop_e,
     input logic     stream_in_scalar_pop_ready,
     input logic     scalar_stream_out_push_e,
@@ -43,8 +46,13 @@ module fbd_scalar_checker
   assert property (@(posedge clk) disable iff (!rst_n) scalar_core_stall |-> fetch_scalar_valid_e);
   assert property (@(posedge clk) disable iff (!rst_n) scalar_host_halted |-> !scalar_trace_issue);
   assert property (@(posedge clk) disable iff (!rst_n)
-      (scalar_vector_issue_e || scalar_host_csr_write || scalar_trace_srf_write_a)
-      |-> scalar_trace_issue);
+      (scalar_vector_issue_e || scalar_pixel_issue_e || scalar_host_csr_write
+      || scalar_trace_srf_write_a) |-> scalar_trace_issue);
+
+  // pixel slot
+  assert property (@(posedge clk) disable iff (!rst_n) scalar_pixel_issue_e |-> !pixel_scalar_busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scalar_pixel_pop_frame_start_e |-> scalar_stream_in_pop_e);
 
   // one write per port and cycle
   assert property (@(posedge clk) disable iff (!rst_n) !(pop_go_e && load_write_l));
@@ -95,35 +103,38 @@ module fbd_scalar_checker
 endmodule
 
 bind fbd_scalar fbd_scalar_checker u_scalar_checker (
-    .clk                         (clk),
-    .rst_n                       (rst_n),
-    .scalar_core_stall           (scalar_core_stall),
-    .fetch_scalar_valid_e        (fetch_scalar_valid_e),
-    .scalar_fetch_stop           (scalar_fetch_stop),
-    .scalar_fetch_start          (scalar_fetch_start),
-    .scalar_host_halted          (scalar_host_halted),
-    .scalar_host_error           (scalar_host_error),
-    .scalar_host_halt_event      (scalar_host_halt_event),
-    .scalar_host_csr_write       (scalar_host_csr_write),
-    .scalar_vector_issue_e       (scalar_vector_issue_e),
-    .scalar_stream_in_pop_e      (scalar_stream_in_pop_e),
-    .stream_in_scalar_pop_ready  (stream_in_scalar_pop_ready),
-    .scalar_stream_out_push_e    (scalar_stream_out_push_e),
-    .stream_out_scalar_push_ready(stream_out_scalar_push_ready),
-    .scalar_window_adv_e         (scalar_window_adv_e),
-    .window_scalar_adv_ready     (window_scalar_adv_ready),
-    .scalar_dmem_req_valid       (scalar_dmem_req_valid),
-    .scalar_dmem_req             (scalar_dmem_req),
-    .dmem_scalar_req_ready       (dmem_scalar_req_ready),
-    .scalar_trace_issue          (scalar_trace_issue),
-    .scalar_trace_srf_write_a    (scalar_trace_srf_write_a),
-    .scalar_trace_srf_index_a    (scalar_trace_srf_index_a),
-    .scalar_trace_srf_write_b    (scalar_trace_srf_write_b),
-    .scalar_trace_srf_index_b    (scalar_trace_srf_index_b),
-    .scalar_trace_error          (scalar_trace_error),
-    .pop_go_e                    (pop_go_e),
-    .load_write_l                (load_write_l),
-    .access_issue_e              (access_issue_e),
-    .port_advance                (port_advance),
-    .port_count                  (port_count)
+    .clk                           (clk),
+    .rst_n                         (rst_n),
+    .scalar_core_stall             (scalar_core_stall),
+    .fetch_scalar_valid_e          (fetch_scalar_valid_e),
+    .scalar_fetch_stop             (scalar_fetch_stop),
+    .scalar_fetch_start            (scalar_fetch_start),
+    .scalar_host_halted            (scalar_host_halted),
+    .scalar_host_error             (scalar_host_error),
+    .scalar_host_halt_event        (scalar_host_halt_event),
+    .scalar_host_csr_write         (scalar_host_csr_write),
+    .scalar_vector_issue_e         (scalar_vector_issue_e),
+    .scalar_pixel_issue_e          (scalar_pixel_issue_e),
+    .pixel_scalar_busy             (pixel_scalar_busy),
+    .scalar_pixel_pop_frame_start_e(scalar_pixel_pop_frame_start_e),
+    .scalar_stream_in_pop_e        (scalar_stream_in_pop_e),
+    .stream_in_scalar_pop_ready    (stream_in_scalar_pop_ready),
+    .scalar_stream_out_push_e      (scalar_stream_out_push_e),
+    .stream_out_scalar_push_ready  (stream_out_scalar_push_ready),
+    .scalar_window_adv_e           (scalar_window_adv_e),
+    .window_scalar_adv_ready       (window_scalar_adv_ready),
+    .scalar_dmem_req_valid         (scalar_dmem_req_valid),
+    .scalar_dmem_req               (scalar_dmem_req),
+    .dmem_scalar_req_ready         (dmem_scalar_req_ready),
+    .scalar_trace_issue            (scalar_trace_issue),
+    .scalar_trace_srf_write_a      (scalar_trace_srf_write_a),
+    .scalar_trace_srf_index_a      (scalar_trace_srf_index_a),
+    .scalar_trace_srf_write_b      (scalar_trace_srf_write_b),
+    .scalar_trace_srf_index_b      (scalar_trace_srf_index_b),
+    .scalar_trace_error            (scalar_trace_error),
+    .pop_go_e                      (pop_go_e),
+    .load_write_l                  (load_write_l),
+    .access_issue_e                (access_issue_e),
+    .port_advance                  (port_advance),
+    .port_count                    (port_count)
 );

@@ -19,6 +19,9 @@ module fbd_trace_probe
     input logic                       trace_vrf_write_v,
     input logic [VREG_INDEX_BITS-1:0] trace_vrf_index_v,
     input logic [LANES*LANE_BITS-1:0] trace_vrf_data_v,
+    input logic                       trace_vrf_write_p,
+    input logic [VREG_INDEX_BITS-1:0] trace_vrf_index_p,
+    input logic [LANES*LANE_BITS-1:0] trace_vrf_data_p,
     input logic                       trace_error,
     input logic [                3:0] trace_cause
 );
@@ -46,7 +49,7 @@ module fbd_trace_probe
     input bit [TRACE_VECTOR_BITS-1:0] data
   );
 
-  // port numbers as in the model, 0 to 3 for scalar A, scalar B, vector L and vector V
+  // port numbers as in the model, 0 to 4 for scalar A, scalar B, vector L, vector V and vector P
   always @(posedge clk) begin
     fbd_trace_cycle(trace_issue, int'(trace_pc), int'(trace_stall), trace_error, int'(trace_cause));
     if (trace_srf_write_a) begin
@@ -62,6 +65,10 @@ module fbd_trace_probe
     if (trace_vrf_write_v) begin
       fbd_trace_vector_write(3, int'(trace_vrf_index_v), LANES,
                              TRACE_VECTOR_BITS'(trace_vrf_data_v));
+    end
+    if (trace_vrf_write_p) begin
+      fbd_trace_vector_write(4, int'(trace_vrf_index_p), LANES,
+                             TRACE_VECTOR_BITS'(trace_vrf_data_p));
     end
   end
 

@@ -8,7 +8,7 @@ module fbd_decode
     input  bundle_t        bundle_e,
     output scalar_decode_t scalar_decode_e,
     output vector_decode_t vector_decode_e,
-    output logic           pixel_illegal_e
+    output pixel_decode_t  pixel_decode_e
 );
 
   localparam int unsigned HALO = (WIN_ROWS - 1) / 2;
@@ -228,7 +228,22 @@ module fbd_decode
     endcase
   end
 
-  // pixel slot is absent in this release
-  assign pixel_illegal_e = bundle_e.pixel.op != POP_NOP;
+  // pixel slot, reserved fields are ignored
+  always_comb begin
+    pixel_decode_e = '0;
+    unique case (bundle_e.pixel.op)
+      POP_NOP: ;
+      POP_GAMMA: begin
+        pixel_decode_e.active = 1'b1;
+        pixel_decode_e.gamma  = 1'b1;
+      end
+      POP_DOWN, POP_UP: begin
+        pixel_decode_e.active = 1'b1;
+        pixel_decode_e.chroma = 1'b1;
+      end
+      POP_PACKLO, POP_PACKHI, POP_UNPACKY, POP_UNPACKC: pixel_decode_e.active = 1'b1;
+      default: pixel_decode_e.illegal = 1'b1;
+    endcase
+  end
 
 endmodule

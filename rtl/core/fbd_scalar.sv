@@ -56,8 +56,14 @@ module fbd_scalar
     output logic          [VREG_INDEX_BITS-1:0] scalar_vector_lsu_waddr,
     output logic          [LANES*LANE_BITS-1:0] scalar_vector_lsu_wdata,
 
+    input  logic         pixel_scalar_busy,
+    output logic         scalar_pixel_issue_e,
+    output pixel_instr_t scalar_pixel_instr_e,
+    output logic         scalar_pixel_pop_frame_start_e,
+
     input  logic                       stream_in_scalar_pop_ready,
     input  logic [LANES*LANE_BITS-1:0] stream_in_scalar_pop_data,
+    input  logic                       stream_in_scalar_pop_frame_start,
     output logic                       scalar_stream_in_pop_e,
     input  logic                       stream_in_scalar_wfl_ready,
     input  logic                       stream_in_scalar_wff_ready,
@@ -96,7 +102,7 @@ module fbd_scalar
   bundle_t        bundle_e;
   scalar_decode_t scalar_decode_e;
   vector_decode_t vector_decode_e;
-  logic           pixel_illegal_e;
+  pixel_decode_t  pixel_decode_e;
 
   assign bundle_e = fetch_scalar_range_fault_e ? '0 : fetch_scalar_bundle_e;
 
@@ -107,7 +113,7 @@ module fbd_scalar
       .bundle_e       (bundle_e),
       .scalar_decode_e(scalar_decode_e),
       .vector_decode_e(vector_decode_e),
-      .pixel_illegal_e(pixel_illegal_e)
+      .pixel_decode_e (pixel_decode_e)
   );
 
   // scalar registers
@@ -238,6 +244,8 @@ module fbd_scalar
   logic scalar_conflict_e;
   logic vector_conflict_e;
   logic vector_go_e;
+  logic pixel_conflict_e;
+  logic pixel_go_e;
 
   assign scalar_writes_a_e = scalar_decode_e.alu || scalar_decode_e.csrr
       || (scalar_decode_e.mem && scalar_decode_e.mem_update);
@@ -251,6 +259,11 @@ module fbd_scalar
       .vector_write_late_e(vector_decode_e.write_late),
       .vector_index_e     (bundle_e.vector.vd),
       .vector_insert_e    (vector_go_e && vector_decode_e.write),
+      .pixel_write_e      (pixel_decode_e.active),
+      .pixel_gamma_e      (pixel_decode_e.gamma),
+      .pixel_chroma_e     (pixel_decode_e.chroma),
+      .pixel_index_e      (bundle_e.pixel.vd),
+      .pixel_insert_e     (pixel_go_e),
       .pop_write_e        (scalar_decode_e.pop),
       .pop_index_e        (bundle_e.scalar.rd),
       .srf_write_a_e      (scalar_writes_a_e),
@@ -260,10 +273,12 @@ module fbd_scalar
       .load_index         (load_index),
       .port_count         (port_count),
       .scalar_conflict_e  (scalar_conflict_e),
-      .vector_conflict_e  (vector_conflict_e)
+      .vector_conflict_e  (vector_conflict_e),
+      .pixel_conflict_e   (pixel_conflict_e)
   );
 
   // errors of the issuing bundle, in cause order
+  logic   pixel_illegal_e;
   logic   illegal_e;
   logic   loop_push_e;
   logic   loop_fault_e;
@@ -274,9 +289,13 @@ module fbd_scalar
   logic   adv_fault_e;
   logic   scalar_fault_e;
   logic   vector_fault_e;
+  logic   pixel_fault_e;
+  logic   conflict_e;
   logic   bundle_error_e;
   cause_e bundle_cause_e;
 
+  // a gamma keeps the slot for the next bundle that issues
+  assign pixel_illegal_e = pixel_decode_e.illegal || (pixel_decode_e.active && pixel_scalar_busy);
   assign illegal_e = scalar_decode_e.illegal || vector_decode_e.illegal || pixel_illegal_e;
   assign loop_fault_e = loop_push_e && fetch_scalar_loop_fault_e;
   assign access_checked_e = scalar_decode_e.mem && !scalar_decode_e.illegal;
@@ -289,6 +308,8 @@ module fbd_scalar
   assign scalar_fault_e = scalar_decode_e.illegal || access_misaligned_e || access_range_e
       || access_region_e || adv_fault_e || scalar_conflict_e;
   assign vector_fault_e = vector_decode_e.illegal || vector_conflict_e;
+  assign pixel_fault_e = pixel_illegal_e || pixel_conflict_e;
+  assign conflict_e = scalar_conflict_e || vector_conflict_e || pixel_conflict_e;
 
   always_comb begin
     bundle_error_e = 1'b1;
@@ -298,7 +319,7 @@ module fbd_scalar
     else if (access_range_e) bundle_cause_e = CAUSE_ADDR_RANGE;
     else if (access_region_e) bundle_cause_e = CAUSE_ADDR_REGION;
     else if (adv_fault_e) bundle_cause_e = CAUSE_ADV_INTERVAL;
-    else if (scalar_conflict_e || vector_conflict_e) bundle_cause_e = CAUSE_WRITE_CONFLICT;
+    else if (conflict_e) bundle_cause_e = CAUSE_WRITE_CONFLICT;
     else if (fetch_scalar_range_fault_e) bundle_cause_e = CAUSE_FETCH_RANGE;
     else begin
       bundle_cause_e = CAUSE_NONE;
@@ -321,6 +342,7 @@ module fbd_scalar
 
   assign scalar_go_e = issue_e && !scalar_fault_e;
   assign vector_go_e = issue_e && vector_decode_e.active && !vector_fault_e;
+  assign pixel_go_e = issue_e && pixel_decode_e.active && !pixel_fault_e;
   assign access_issue_e = scalar_go_e && scalar_decode_e.mem;
 
   // port a
@@ -345,6 +367,11 @@ module fbd_scalar
   assign scalar_vector_instr_e = bundle_e.vector;
   assign scalar_vector_bcast_e = bcast_value_e;
   assign scalar_vector_lsu_raddr_e = bundle_e.scalar.rd;
+
+  // pixel slot
+  assign scalar_pixel_issue_e = pixel_go_e;
+  assign scalar_pixel_instr_e = bundle_e.pixel;
+  assign scalar_pixel_pop_frame_start_e = pop_go_e && stream_in_scalar_pop_frame_start;
 
   // streams and window
   assign scalar_stream_in_pop_e = pop_go_e;

@@ -72,4 +72,12 @@ package fbd_scalar_pkg;
     logic write_late;
   } vector_decode_t;
 
+  // port P write distance follows from the class (gamma, chroma filter, pack and unpack)
+  typedef struct packed {
+    logic illegal;
+    logic active;
+    logic gamma;
+    logic chroma;
+  } pixel_decode_t;
+
 endpackage

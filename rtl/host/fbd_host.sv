@@ -52,6 +52,19 @@ module fbd_host
     input  logic                   fetch_host_imem_rvalid,
     input  logic [BUNDLE_BITS-1:0] fetch_host_imem_rdata,
 
+    output logic        host_pixel_gamma_write,
+    output logic [ 9:0] host_pixel_gamma_address,
+    output logic [31:0] host_pixel_gamma_wdata,
+    input  logic        pixel_host_gamma_ready,
+    output logic        host_pixel_gamma_arm_write,
+    output logic        host_pixel_gamma_arm,
+    input  logic        pixel_host_gamma_armed,
+    input  logic        pixel_host_gamma_bank,
+    input  logic        pixel_host_gamma_swap,
+    output logic [31:0] host_pixel_chroma_down,
+    output logic [19:0] host_pixel_chroma_up,
+    output logic [13:0] host_pixel_line_width,
+
     input logic   [         11:0] scalar_host_csr_raddr,
     input logic                   scalar_host_csr_write,
     input logic   [         11:0] scalar_host_csr_waddr,
@@ -84,6 +97,10 @@ module fbd_host
 
   logic                        control_page;
   logic                        imem_window;
+  logic                        gamma_window;
+  logic                        gamma_window_write;
+  logic                        regs_gamma_zero_write;
+  logic [                 1:0] regs_gamma_zero_table;
   logic                        regs_slave_error;
   logic [  AXIL_DATA_BITS-1:0] regs_slave_rdata;
   logic                        imem_slave_done;
@@ -127,17 +144,24 @@ module fbd_host
   );
 
   // address map
-  // data memory, the atomic aliases and the gamma window answer SLVERR in
-  // this release, like every unmapped address
+  // data memory and the atomic aliases answer SLVERR in this release, like
+  // every unmapped address
   assign control_page = slave_host_access_address[AXIL_ADDR_BITS-1:12] == '0;
   assign imem_window = slave_host_access_address[AXIL_ADDR_BITS-1:15] ==
       HOST_IMEM_BASE[AXIL_ADDR_BITS-1:15];
+  assign gamma_window = slave_host_access_address[AXIL_ADDR_BITS-1:11] ==
+      HOST_GAMMA_BASE[AXIL_ADDR_BITS-1:11];
 
+  // a shadow write holds the slave until the table unit takes it
   always_comb begin
     if (control_page) begin
-      host_slave_access_done  = 1'b1;
+      host_slave_access_done  = !regs_gamma_zero_write || pixel_host_gamma_ready;
       host_slave_access_error = regs_slave_error;
       host_slave_access_rdata = regs_slave_rdata;
+    end else if (gamma_window) begin
+      host_slave_access_done  = !slave_host_access_write || pixel_host_gamma_ready;
+      host_slave_access_error = 1'b0;
+      host_slave_access_rdata = '0;
     end else if (imem_window) begin
       host_slave_access_done  = imem_slave_done;
       host_slave_access_error = imem_slave_error;
@@ -148,6 +172,13 @@ module fbd_host
       host_slave_access_rdata = '0;
     end
   end
+
+  // gamma shadow bank, window rows and zero values share the write port
+  assign gamma_window_write = slave_host_access_valid && slave_host_access_write && gamma_window;
+  assign host_pixel_gamma_write = gamma_window_write || regs_gamma_zero_write;
+  assign host_pixel_gamma_address = gamma_window_write ? {1'b0, slave_host_access_address[10:2]} :
+      {1'b1, 7'd0, regs_gamma_zero_table};
+  assign host_pixel_gamma_wdata = slave_host_access_wdata;
 
   fbd_host_regs #(
       .LANES   (LANES),
@@ -180,6 +211,16 @@ module fbd_host
       .host_stream_in_line_width   (host_stream_in_line_width),
       .host_stream_in_wfl_threshold(host_stream_in_wfl_threshold),
       .host_stream_out_width       (host_stream_out_width),
+      .regs_gamma_zero_write       (regs_gamma_zero_write),
+      .regs_gamma_zero_table       (regs_gamma_zero_table),
+      .host_pixel_gamma_arm_write  (host_pixel_gamma_arm_write),
+      .host_pixel_gamma_arm        (host_pixel_gamma_arm),
+      .pixel_host_gamma_armed      (pixel_host_gamma_armed),
+      .pixel_host_gamma_bank       (pixel_host_gamma_bank),
+      .pixel_host_gamma_swap       (pixel_host_gamma_swap),
+      .host_pixel_chroma_down      (host_pixel_chroma_down),
+      .host_pixel_chroma_up        (host_pixel_chroma_up),
+      .host_pixel_line_width       (host_pixel_line_width),
       .scalar_host_csr_raddr       (scalar_host_csr_raddr),
       .scalar_host_csr_write       (scalar_host_csr_write),
       .scalar_host_csr_waddr       (scalar_host_csr_waddr),

@@ -35,6 +35,17 @@ module fbd_host_regs
     output logic [                            6:0] host_stream_in_wfl_threshold,
     output logic [                           15:0] host_stream_out_width,
 
+    output logic        regs_gamma_zero_write,
+    output logic [ 1:0] regs_gamma_zero_table,
+    output logic        host_pixel_gamma_arm_write,
+    output logic        host_pixel_gamma_arm,
+    input  logic        pixel_host_gamma_armed,
+    input  logic        pixel_host_gamma_bank,
+    input  logic        pixel_host_gamma_swap,
+    output logic [31:0] host_pixel_chroma_down,
+    output logic [19:0] host_pixel_chroma_up,
+    output logic [13:0] host_pixel_line_width,
+
     input logic   [         11:0] scalar_host_csr_raddr,
     input logic                   scalar_host_csr_write,
     input logic   [         11:0] scalar_host_csr_waddr,
@@ -58,6 +69,9 @@ module fbd_host_regs
   localparam int unsigned CoefWords = 5;
   localparam int unsigned CoefSetBits = $bits(coef_set_t);
   localparam logic [31:0] ParamsValue = {16'(MAX_LINE / 16), 4'd0, 4'(WIN_ROWS), 8'(LANES)};
+  localparam logic [11:0] GammaZero1 = CSR_GAMMA_ZERO0 + 12'h004;
+  localparam logic [11:0] GammaZero2 = CSR_GAMMA_ZERO0 + 12'h008;
+  localparam logic [11:0] GammaZero3 = CSR_GAMMA_ZERO0 + 12'h00c;
 
   typedef struct packed {
     logic mapped;
@@ -91,6 +105,10 @@ module fbd_host_regs
     logic [15:0] out_width_q;
     logic [16:0] mod_base_q;
     logic [17:0] mod_size_q;
+    logic gamma_armed;
+    logic gamma_bank;
+    logic [31:0] chroma_down_q;
+    logic [19:0] chroma_up_q;
     logic [4:0] stream_out_host_fifo_count;
     logic [6:0] stream_in_host_fifo_count;
     logic [COEF_SETS*CoefSetBits-1:0] coef;
@@ -118,6 +136,8 @@ module fbd_host_regs
   logic           [              15:0] out_width_q;
   logic           [              16:0] mod_base_q;
   logic           [              17:0] mod_size_q;
+  logic           [              31:0] chroma_down_q;
+  logic           [              19:0] chroma_up_q;
   coef_set_t                           coef_q             [COEF_SETS];
   logic                                run_q;
   logic                                halt_q;
@@ -258,6 +278,20 @@ module fbd_host_regs
           result.writable = 1'b1;
           result.value = 32'(state.mod_size_q);
         end
+        CSR_GAMMA_CTRL: begin
+          result.writable = 1'b1;
+          result.value[0] = state.gamma_armed;
+        end
+        CSR_GAMMA_STATUS: result.value[0] = state.gamma_bank;
+        CSR_GAMMA_ZERO0, GammaZero1, GammaZero2, GammaZero3: result.writable = 1'b1;
+        CSR_CHROMA_DOWN: begin
+          result.writable = 1'b1;
+          result.value = state.chroma_down_q;
+        end
+        CSR_CHROMA_UP: begin
+          result.writable = 1'b1;
+          result.value = 32'(state.chroma_up_q);
+        end
         CSR_STREAM_STATUS: begin
           result.value = {
             19'd0, state.stream_out_host_fifo_count, 1'b0, state.stream_in_host_fifo_count
@@ -303,6 +337,10 @@ module fbd_host_regs
   assign read_state.out_width_q = out_width_q;
   assign read_state.mod_base_q = mod_base_q;
   assign read_state.mod_size_q = mod_size_q;
+  assign read_state.gamma_armed = pixel_host_gamma_armed;
+  assign read_state.gamma_bank = pixel_host_gamma_bank;
+  assign read_state.chroma_down_q = chroma_down_q;
+  assign read_state.chroma_up_q = chroma_up_q;
   assign read_state.stream_out_host_fifo_count = stream_out_host_fifo_count;
   assign read_state.stream_in_host_fifo_count = stream_in_host_fifo_count;
   assign read_state.coef = host_vector_coef;
@@ -432,6 +470,7 @@ module fbd_host_regs
     irq_events[IRQ_STREAM_ERROR] = stream_in_host_line_short || stream_in_host_line_long;
     irq_events[IRQ_IMEM_ERROR] = imem_regs_access_error;
     irq_events[IRQ_LINE] = scalar_host_line_start;
+    irq_events[IRQ_GAMMA_SWAP] = pixel_host_gamma_swap;
 
     error_events = '0;
     error_events[ERROR_LINE_SHORT] = stream_in_host_line_short;
@@ -531,6 +570,36 @@ module fbd_host_regs
     end
   end
 
+  // pixel slot, the arm itself is held in the table unit
+  assign host_pixel_gamma_arm_write = (scalar_host_csr_write && core_word == CSR_GAMMA_CTRL)
+      || (host_write && host_word == CSR_GAMMA_CTRL && slave_regs_strobe[0]);
+  assign host_pixel_gamma_arm = scalar_host_csr_write && core_word == CSR_GAMMA_CTRL ?
+      scalar_host_csr_wdata[0] : host_merged[0];
+
+  // zero values go through the shadow write port and ignore the strobes
+  assign regs_gamma_zero_write = host_write && host_word inside {CSR_GAMMA_ZERO0, GammaZero1,
+      GammaZero2, GammaZero3};
+  assign regs_gamma_zero_table = 2'(slave_regs_offset[4:2] - 3'(CSR_GAMMA_ZERO0[4:2]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chroma_down_q <= '0;
+      chroma_up_q   <= '0;
+    end else begin
+      if (scalar_host_csr_write && core_word == CSR_CHROMA_DOWN) begin
+        chroma_down_q <= scalar_host_csr_wdata;
+      end else if (host_write && host_word == CSR_CHROMA_DOWN) begin
+        chroma_down_q <= host_merged;
+      end
+
+      if (scalar_host_csr_write && core_word == CSR_CHROMA_UP) begin
+        chroma_up_q <= scalar_host_csr_wdata[19:0];
+      end else if (host_write && host_word == CSR_CHROMA_UP) begin
+        chroma_up_q <= host_merged[19:0];
+      end
+    end
+  end
+
   // coefficient sets
   for (genvar set = 0; set < COEF_SETS; set++) begin : g_coef
     coef_set_t coef_next;
@@ -578,5 +647,8 @@ module fbd_host_regs
   assign host_stream_in_line_width = line_width_q;
   assign host_stream_in_wfl_threshold = wfl_threshold_q;
   assign host_stream_out_width = out_width_q;
+  assign host_pixel_chroma_down = chroma_down_q;
+  assign host_pixel_chroma_up = chroma_up_q;
+  assign host_pixel_line_width = line_width_q;
 
 endmodule

@@ -50,8 +50,16 @@ enum Offset : uint32_t {
   MOD_BASE = 0x050,
   MOD_SIZE = 0x054,
   STREAM_STATUS = 0x058,
+  GAMMA_CTRL = 0x0c0,
+  GAMMA_STATUS = 0x0c4,
+  GAMMA_ZERO0 = 0x0c8,
+  CHROMA_DOWN = 0x0e0,
+  CHROMA_UP = 0x0e4,
   COEF_BASE = 0x400,
 };
+
+constexpr uint32_t kGammaBase = 0x50000;
+constexpr uint32_t kGammaLimit = 0x507ff;
 
 const std::vector<uint32_t> kNamedOffsets = {
     ID,          PARAMS,     CTRL,         STATUS,     START_PC,  PC,        CAUSE,
@@ -61,7 +69,14 @@ const std::vector<uint32_t> kNamedOffsets = {
 
 const std::vector<uint32_t> kCoreWritable = {SCRATCH, OUT_WIDTH, MOD_BASE, MOD_SIZE, WFL_THRESHOLD};
 
+// pixel slot registers, from the pixel chapter's register table
+const std::vector<uint32_t> kPixelOffsets = {GAMMA_CTRL,      GAMMA_STATUS,    GAMMA_ZERO0,  GAMMA_ZERO0 + 4,
+                                             GAMMA_ZERO0 + 8, GAMMA_ZERO0 + 12, CHROMA_DOWN, CHROMA_UP};
+const std::vector<uint32_t> kPixelCoreWritable = {GAMMA_CTRL, CHROMA_DOWN, CHROMA_UP};
+
 bool is_coef(uint32_t offset) { return offset >= 0x400 && offset < 0x400 + 32 * kCoefSets; }
+bool is_gamma_zero(uint32_t offset) { return offset >= GAMMA_ZERO0 && offset <= GAMMA_ZERO0 + 12; }
+bool is_gamma_window(uint32_t address) { return address >= kGammaBase && address <= kGammaLimit; }
 
 uint32_t strobe_mask(uint8_t strobe) {
   uint32_t mask = 0;
@@ -92,6 +107,9 @@ struct CycleInputs {
   bool csr_write = false;
   uint32_t csr_waddr = 0;
   uint32_t csr_wdata = 0;
+  bool gamma_armed = false;
+  bool gamma_bank = false;
+  bool gamma_swap = false;
 };
 
 struct Access {
@@ -105,6 +123,13 @@ struct PortWrite {
   bool valid = false;
   uint32_t address = 0;
   std::array<uint32_t, 4> data{};
+};
+
+// gamma shadow write or GAMMA_CTRL write seen at the pixel slot
+struct GammaWrite {
+  bool valid = false;
+  uint32_t address = 0;
+  uint32_t data = 0;
 };
 
 // register model, written from the interface tables and the meeting-request rules
@@ -125,6 +150,7 @@ class Model {
     wfl_threshold = 0;
     out_width = kMaxLine;
     mod_base = mod_size = 0;
+    chroma_down = chroma_up = 0;
     for (auto& set : coef) set.fill(0);
     run_pulse = halt_pulse = irq = false;
     read_started = false;
@@ -185,6 +211,19 @@ class Model {
         return mod_size;
       case STREAM_STATUS:
         return (in.out_count << 8) | in.in_count;
+      case GAMMA_CTRL:
+        return in.gamma_armed ? 1 : 0;
+      case GAMMA_STATUS:
+        return in.gamma_bank ? 1 : 0;
+      case GAMMA_ZERO0:
+      case GAMMA_ZERO0 + 4:
+      case GAMMA_ZERO0 + 8:
+      case GAMMA_ZERO0 + 12:
+        return 0;
+      case CHROMA_DOWN:
+        return chroma_down;
+      case CHROMA_UP:
+        return chroma_up;
       default:
         return -1;
     }
@@ -202,6 +241,7 @@ class Model {
       case CYCLE_HI:
       case LINE_CYCLES:
       case STREAM_STATUS:
+      case GAMMA_STATUS:
         return true;
       default:
         return false;
@@ -219,6 +259,8 @@ class Model {
     uint32_t rdata = 0;
     PortWrite port_write;
     bool imem_read_allowed = false;
+    GammaWrite shadow_write;
+    GammaWrite arm_write;
   };
 
   StepResult step(const CycleInputs& in, const Access* write, const Access* read,
@@ -241,6 +283,15 @@ class Model {
           const uint32_t merged = (static_cast<uint32_t>(current) & ~mask) | ones;
           const uint32_t offset = address & 0xffc;
           next.host_write(offset, merged, ones);
+          if (offset == GAMMA_CTRL && (write->strobe & 1)) {
+            result.arm_write.valid = true;
+            result.arm_write.data = merged & 1;
+          }
+          if (is_gamma_zero(offset)) {
+            result.shadow_write.valid = true;
+            result.shadow_write.address = 0x200 | ((offset - GAMMA_ZERO0) >> 2);
+            result.shadow_write.data = write->data;
+          }
           if (offset == CTRL) {
             halt_request = ones & 2;
             run_fire = (ones & 1) && !halt_request && in.halted && in.core_rst_n && !core_reset &&
@@ -262,6 +313,10 @@ class Model {
             next.imem[result.port_write.address] = result.port_write.data;
           }
         }
+      } else if (is_gamma_window(address)) {
+        result.shadow_write.valid = true;
+        result.shadow_write.address = (address >> 2) & 0x1ff;
+        result.shadow_write.data = write->data;
       } else {
         result.response = kSlvErr;
       }
@@ -290,6 +345,8 @@ class Model {
           else result.response = kSlvErr;
           imem_error = true;
         }
+      } else if (is_gamma_window(address)) {
+        result.rdata = 0;
       } else {
         result.response = kSlvErr;
       }
@@ -302,6 +359,10 @@ class Model {
 
     // core control register writes win over the host
     if (in.csr_write) next.core_write(in.csr_waddr & 0xffc, in.csr_wdata);
+    if (in.csr_write && (in.csr_waddr & 0xffc) == GAMMA_CTRL) {
+      result.arm_write.valid = true;
+      result.arm_write.data = in.csr_wdata & 1;
+    }
 
     // events win over a clear
     uint32_t irq_events = 0;
@@ -310,6 +371,7 @@ class Model {
     if (in.line_short || in.line_long) irq_events |= 4;
     if (imem_error) irq_events |= 8;
     if (in.line_start) irq_events |= 64;
+    if (in.gamma_swap) irq_events |= 128;
     uint32_t error_events = 0;
     if (in.line_short) error_events |= 1;
     if (in.line_long) error_events |= 2;
@@ -385,6 +447,12 @@ class Model {
       case MOD_SIZE:
         mod_size = merged & 0x3ffff;
         break;
+      case CHROMA_DOWN:
+        chroma_down = merged;
+        break;
+      case CHROMA_UP:
+        chroma_up = merged & 0xfffff;
+        break;
       default:
         break;
     }
@@ -410,6 +478,12 @@ class Model {
         break;
       case MOD_SIZE:
         mod_size = data & 0x3ffff;
+        break;
+      case CHROMA_DOWN:
+        chroma_down = data;
+        break;
+      case CHROMA_UP:
+        chroma_up = data & 0xfffff;
         break;
       default:
         break;
@@ -464,6 +538,8 @@ class Model {
   uint32_t out_width = kMaxLine;
   uint32_t mod_base = 0;
   uint32_t mod_size = 0;
+  uint32_t chroma_down = 0;
+  uint32_t chroma_up = 0;
   std::array<std::array<uint32_t, 5>, kCoefSets> coef{};
   bool run_pulse = false;
   bool halt_pulse = false;
@@ -506,6 +582,9 @@ struct Activity {
   bool force_running = false;
   std::function<bool(uint64_t)> core_write_now;
   uint32_t core_write_offset = 0;
+  double pixel_csr_write_rate = 0.0;
+  double gamma_ready_rate = 1.0;
+  double frame_start_rate = 0.0;
 };
 
 class Bench {
@@ -551,6 +630,9 @@ class Bench {
     core_halted_ = true;
     core_running_ = false;
     fetch_rvalid_ = false;
+    gamma_held_ = false;
+    gamma_armed_ = gamma_bank_ = gamma_swap_ = false;
+    gamma_open_ = false;
     for (int i = 0; i < cycles; i++) edge(false);
     top_->rst_n = 1;
     model_.reset();
@@ -587,6 +669,7 @@ class Bench {
   }
 
   uint64_t responses(int code) const { return code == kSlvErr ? slverr_count_ : okay_count_; }
+  uint64_t shadow_writes() const { return shadow_writes_; }
 
   // one clock cycle of the whole bench
   void cycle() {
@@ -675,6 +758,10 @@ class Bench {
       in.csr_write = true;
       in.csr_waddr = activity_.core_write_offset;
       in.csr_wdata = rng_();
+    } else if (chance(activity_.pixel_csr_write_rate)) {
+      in.csr_write = true;
+      in.csr_waddr = kPixelOffsets[rng_() % kPixelOffsets.size()];
+      in.csr_wdata = rng_();
     } else if (chance(activity_.csr_write_rate)) {
       in.csr_write = true;
       if (chance(0.5)) {
@@ -706,6 +793,17 @@ class Bench {
     top_->scalar_host_csr_write = in.csr_write;
     top_->scalar_host_csr_waddr = in.csr_waddr;
     top_->scalar_host_csr_wdata = in.csr_wdata;
+
+    // pixel slot stand-in: the shadow port refuses writes in its first cycle after reset and at random
+    in.gamma_armed = gamma_armed_;
+    in.gamma_bank = gamma_bank_;
+    in.gamma_swap = gamma_swap_;
+    gamma_ready_ = gamma_open_ && chance(activity_.gamma_ready_rate);
+    frame_start_ = chance(activity_.frame_start_rate);
+    top_->pixel_host_gamma_armed = in.gamma_armed;
+    top_->pixel_host_gamma_bank = in.gamma_bank;
+    top_->pixel_host_gamma_swap = in.gamma_swap;
+    top_->pixel_host_gamma_ready = gamma_ready_;
 
     // instruction memory read data, one cycle after the read
     top_->fetch_host_imem_rvalid = fetch_rvalid_;
@@ -790,6 +888,16 @@ class Bench {
     expect("host_stream_in_wfl_threshold", t->host_stream_in_wfl_threshold, m.wfl_threshold);
     expect("host_stream_out_width", t->host_stream_out_width, m.out_width);
     expect("irq", t->irq, m.irq);
+    expect("host_pixel_chroma_down", t->host_pixel_chroma_down, m.chroma_down);
+    expect("host_pixel_chroma_up", t->host_pixel_chroma_up, m.chroma_up);
+    expect("host_pixel_line_width", t->host_pixel_line_width, m.line_width);
+
+    // a refused shadow write is held unchanged into the next cycle
+    if (gamma_held_) {
+      expect("held host_pixel_gamma_write", t->host_pixel_gamma_write, 1);
+      expect("held host_pixel_gamma_address", t->host_pixel_gamma_address, held_address_);
+      expect("held host_pixel_gamma_wdata", t->host_pixel_gamma_wdata, held_data_);
+    }
 
     const int64_t csr = m.value_of(inputs_.csr_raddr, true, inputs_);
     expect("host_scalar_csr_rdata", t->host_scalar_csr_rdata, csr < 0 ? 0 : static_cast<uint32_t>(csr));
@@ -813,6 +921,12 @@ class Bench {
     if (read_ && t->s_axil_arvalid && t->s_axil_arready) read_->aw_done = true;
     b_handshake_ = t->s_axil_bvalid && t->s_axil_bready;
     r_handshake_ = t->s_axil_rvalid && t->s_axil_rready;
+    shadow_taken_ = t->host_pixel_gamma_write && gamma_ready_;
+    gamma_held_ = t->host_pixel_gamma_write && !gamma_ready_;
+    held_address_ = t->host_pixel_gamma_address;
+    held_data_ = t->host_pixel_gamma_wdata;
+    arm_write_ = t->host_pixel_gamma_arm_write;
+    arm_value_ = t->host_pixel_gamma_arm;
     port_valid_ = t->host_fetch_imem_valid;
     port_write_ = t->host_fetch_imem_write;
     port_address_ = t->host_fetch_imem_address;
@@ -838,6 +952,18 @@ class Bench {
       }
     }
 
+    // table unit stand-in, a swap at a start-of-frame pop while armed
+    const bool swap = t->rst_n && frame_start_ && gamma_armed_;
+    if (!t->rst_n) {
+      gamma_armed_ = gamma_bank_ = gamma_swap_ = false;
+    } else {
+      if (arm_write_) gamma_armed_ = arm_value_;
+      else if (swap) gamma_armed_ = false;
+      if (swap) gamma_bank_ = !gamma_bank_;
+      gamma_swap_ = swap;
+    }
+    const bool gamma_open_next = t->rst_n;
+
     const bool request_before = t->rst_n && !t->host_core_reset;
     t->clk = 1;
     context_->timeInc(1);
@@ -846,6 +972,7 @@ class Bench {
     context_->timeInc(1);
     t->eval();
     cycle_++;
+    gamma_open_ = gamma_open_next;
 
     // core reset synchronizer of the top level, asserted at once, released over two edges
     const bool request_after = t->rst_n && !t->host_core_reset;
@@ -891,6 +1018,23 @@ class Bench {
       if (t->host_fetch_imem_address != ((read_start->address - 0x10000) >> 4)) {
         result_.fail("instruction memory read at bundle %d", t->host_fetch_imem_address);
       }
+    }
+    if (step.shadow_write.valid != shadow_taken_) {
+      result_.fail("cycle %llu: gamma shadow write %d, expected %d", (unsigned long long)cycle_, shadow_taken_,
+                   step.shadow_write.valid);
+    } else if (shadow_taken_) {
+      if (held_address_ != step.shadow_write.address || held_data_ != step.shadow_write.data) {
+        result_.fail("gamma shadow write 0x%03x 0x%08x, expected 0x%03x 0x%08x", held_address_, held_data_,
+                     step.shadow_write.address, step.shadow_write.data);
+      }
+      shadow_writes_++;
+    }
+    if (step.arm_write.valid != arm_write_) {
+      result_.fail("cycle %llu: GAMMA_CTRL write %d, expected %d", (unsigned long long)cycle_, arm_write_,
+                   step.arm_write.valid);
+    } else if (arm_write_ && arm_value_ != (step.arm_write.data != 0)) {
+      result_.fail("cycle %llu: GAMMA_CTRL.ARM written %d, expected %d", (unsigned long long)cycle_, arm_value_,
+                   step.arm_write.data);
     }
     if (step.port_write.valid != port_write) {
       result_.fail("cycle %llu: instruction memory write %d, expected %d", (unsigned long long)cycle_,
@@ -941,6 +1085,20 @@ class Bench {
   bool core_running_ = false;
   bool run_seen_ = false;
   bool host_halt_seen_ = false;
+
+  bool gamma_armed_ = false;
+  bool gamma_bank_ = false;
+  bool gamma_swap_ = false;
+  bool gamma_open_ = false;
+  bool gamma_ready_ = false;
+  bool frame_start_ = false;
+  bool shadow_taken_ = false;
+  bool gamma_held_ = false;
+  uint32_t held_address_ = 0;
+  uint32_t held_data_ = 0;
+  bool arm_write_ = false;
+  bool arm_value_ = false;
+  uint64_t shadow_writes_ = 0;
 
   bool port_valid_ = false;
   bool port_write_ = false;
@@ -1013,15 +1171,16 @@ void case_unmapped(Bench& bench) {
   const uint64_t before = bench.responses(kSlvErr);
   int expected = 0;
   for (uint32_t offset = 0; offset < 0x1000; offset += 4) {
-    const bool named = std::find(kNamedOffsets.begin(), kNamedOffsets.end(), offset) != kNamedOffsets.end();
+    const bool named = std::find(kNamedOffsets.begin(), kNamedOffsets.end(), offset) != kNamedOffsets.end() ||
+                       std::find(kPixelOffsets.begin(), kPixelOffsets.end(), offset) != kPixelOffsets.end();
     if (named || is_coef(offset)) continue;
     bench.queue_read(offset);
     bench.queue_write(offset, rng(), 0xf);
     expected += 2;
   }
-  // data memory, atomic aliases, gamma window and holes of the map
-  for (uint32_t base : {0x20000u, 0x3fffcu, 0x40000u, 0x40ffcu, 0x41000u, 0x41ffcu, 0x50000u, 0x507fcu,
-                        0x01000u, 0x0fffcu, 0x18000u, 0x1fffcu, 0x42000u, 0x4fffcu, 0x50800u, 0xffffcu}) {
+  // data memory, atomic aliases and holes of the map
+  for (uint32_t base : {0x20000u, 0x3fffcu, 0x40000u, 0x40ffcu, 0x41000u, 0x41ffcu, 0x01000u, 0x0fffcu,
+                        0x18000u, 0x1fffcu, 0x42000u, 0x4fffcu, 0x50800u, 0xffffcu}) {
     bench.queue_read(base);
     bench.queue_write(base, rng(), 0xf);
     expected += 2;
@@ -1239,6 +1398,85 @@ void case_reset_in_traffic(Bench& bench) {
   }
 }
 
+// gamma window, GAMMA_ZERO through the shadow port, GAMMA_CTRL arm merging and the chroma registers
+void case_pixel(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().force_halted = true;
+  auto& rng = bench.rng();
+
+  // reset values and the read side
+  for (uint32_t offset : kPixelOffsets) bench.queue_read(offset);
+  bench.run_until_idle();
+
+  // shadow writes with the port always open, then refusing at random
+  const uint64_t writes_before = bench.shadow_writes();
+  const uint64_t errors_before = bench.responses(kSlvErr);
+  int expected_writes = 0;
+  for (double ready : {1.0, 0.4}) {
+    bench.activity().gamma_ready_rate = ready;
+    for (uint32_t address : {kGammaBase, kGammaBase + 4, kGammaBase + 0x1fc, kGammaBase + 0x200, kGammaBase + 0x7fc,
+                             kGammaBase + 0x7ff}) {
+      bench.queue_write(address, rng(), random_strobe(rng));
+      bench.queue_read(address);
+      expected_writes++;
+    }
+    for (int table = 0; table < 4; table++) {
+      bench.queue_write(GAMMA_ZERO0 + 4 * table, rng(), random_strobe(rng));
+      bench.queue_read(GAMMA_ZERO0 + 4 * table);
+      expected_writes++;
+    }
+    for (int i = 0; i < 60; i++) {
+      bench.queue_write(kGammaBase + (rng() % 0x800), rng(), random_strobe(rng));
+      bench.queue_read(rng() % 2 ? kGammaBase + (rng() % 0x800) / 4 * 4 : GAMMA_ZERO0 + 4 * (rng() % 4));
+      expected_writes++;
+    }
+    bench.run_until_idle();
+  }
+  if (bench.shadow_writes() - writes_before != static_cast<uint64_t>(expected_writes)) {
+    bench.result().fail("%llu shadow writes, expected %d", (unsigned long long)(bench.shadow_writes() - writes_before),
+                        expected_writes);
+  }
+  if (bench.responses(kSlvErr) != errors_before) bench.result().fail("gamma window or GAMMA_ZERO answered SLVERR");
+
+  // GAMMA_STATUS is read-only
+  bench.queue_write(GAMMA_STATUS, 0xffffffff, 0xf);
+  bench.run_until_idle();
+  if (bench.responses(kSlvErr) != errors_before + 1) bench.result().fail("GAMMA_STATUS write answered OKAY");
+
+  // arm and chroma registers from the host, with swaps at random frame starts
+  bench.activity().frame_start_rate = 0.05;
+  bench.activity().gamma_ready_rate = 0.7;
+  for (int i = 0; i < 300; i++) {
+    const uint32_t offset = std::vector<uint32_t>{GAMMA_CTRL, CHROMA_DOWN, CHROMA_UP}[rng() % 3];
+    bench.queue_write(offset, rng(), random_strobe(rng));
+    bench.queue_read(kPixelOffsets[rng() % kPixelOffsets.size()]);
+    if (rng() % 4 == 0) bench.queue_read(IRQ_STATUS);
+    if (rng() % 8 == 0) bench.queue_write(IRQ_STATUS, 0x80, 0xf);
+  }
+  bench.run_until_idle();
+
+  // core writes at random, and in every cycle of a host write to the same register
+  bench.activity().pixel_csr_write_rate = 0.2;
+  for (int i = 0; i < 200; i++) {
+    const uint32_t offset = kPixelOffsets[rng() % kPixelOffsets.size()];
+    bench.queue_write(offset, rng(), random_strobe(rng));
+    bench.queue_read(offset);
+  }
+  bench.run_until_idle();
+  bench.activity().pixel_csr_write_rate = 0.0;
+  for (uint32_t offset : kPixelCoreWritable) {
+    bench.activity().core_write_offset = offset;
+    bench.activity().core_write_now = [](uint64_t) { return true; };
+    bench.queue_write(offset, 0x5a5a5a5a, 0xf);
+    bench.run_until_idle();
+    bench.activity().core_write_now = nullptr;
+    bench.queue_read(offset);
+    bench.run_until_idle();
+  }
+  bench.queue_write(IRQ_STATUS, 0xff, 0xf);
+  bench.run_until_idle();
+}
+
 void case_soak(Bench& bench) {
   bench.activity() = Activity();
   bench.activity().event_rate = 0.01;
@@ -1292,6 +1530,7 @@ int main(int argc, char** argv) {
       {"instruction memory in core reset", case_imem_core_reset},
       {"instruction memory around run commands", case_imem_with_runs},
       {"system reset in traffic", case_reset_in_traffic},
+      {"pixel slot registers and gamma window", case_pixel},
       {"random soak", case_soak},
   };
 

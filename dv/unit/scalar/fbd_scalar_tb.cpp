@@ -4,6 +4,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -61,6 +62,12 @@ enum {
   LW = 0x30, SW, VLD, VST, LWS, SWS, TAS, FAA
 };
 enum { VADD = 0x04, VMOV = 0x0f, VSLIDE = 0x12, DOTH = 0x01, DOTV = 0x02, DOTR = 0x03 };
+enum { GAMMA = 0x01, DOWN, UP, PACKLO, PACKHI, UNPACKY, UNPACKC };
+
+uint32_t px(int op, int vd = 0, int va = 0, int vb = 0, uint32_t low = 0) {
+  return (uint32_t(op & 0x1f) << 27) | (uint32_t(vd & 0x1f) << 22) | (uint32_t(va & 0x1f) << 17) |
+         (uint32_t(vb & 0x1f) << 12) | (low & 0xfff);
+}
 
 uint64_t li(int rd, uint32_t value) { return sc(LI, rd, 0, 0, 0, 0, value); }
 
@@ -92,6 +99,7 @@ struct Config {
   std::function<bool(long)> wfl_ready = [](long) { return true; };
   std::function<bool(long)> wff_ready = [](long) { return true; };
   std::function<bool(long)> adv_force_low = [](long) { return false; };
+  std::function<bool(long)> pop_frame_start = [](long) { return false; };
   std::function<bool(long)> host_halt = [](long) { return false; };
   int accept_delay = 0;
   int response_delay = 1;
@@ -167,6 +175,7 @@ Result run(Config config) {
   std::map<uint32_t, uint32_t>& csr = result.csr;
   long pop_count = 0;
   int adv_elapsed = kAdvSpacing;
+  bool pixel_busy = false;
 
   auto csr_read = [&](uint32_t offset) {
     auto it = csr.find(offset);
@@ -209,6 +218,7 @@ Result run(Config config) {
       fetch = Fetch();
       responder = Responder();
       adv_elapsed = kAdvSpacing;
+      pixel_busy = false;
     }
 
     Inputs in;
@@ -229,6 +239,8 @@ Result run(Config config) {
     in.wfl_ready = config.wfl_ready(cycle);
     in.wff_ready = config.wff_ready(cycle);
     in.adv_ready = adv_elapsed >= kAdvSpacing && !config.adv_force_low(cycle);
+    in.pixel_busy = pixel_busy;
+    in.pop_frame_start = config.pop_frame_start(cycle);
     if (!top->scalar_dmem_req_valid) responder.waiting = false;
     else if (!responder.waiting) {
       responder.waiting = true;
@@ -260,6 +272,8 @@ Result run(Config config) {
     top->stream_in_scalar_wfl_ready = in.wfl_ready;
     top->stream_in_scalar_wff_ready = in.wff_ready;
     top->window_scalar_adv_ready = in.adv_ready;
+    top->pixel_scalar_busy = in.pixel_busy;
+    top->stream_in_scalar_pop_frame_start = in.pop_frame_start;
     top->dmem_scalar_req_ready = in.req_ready;
     top->dmem_scalar_rsp_valid = in.rsp_valid;
     set_vector(top->dmem_scalar_rsp, in.rsp_data, 16);
@@ -316,6 +330,9 @@ Result run(Config config) {
     if (expect.error) check("trace_cause", top->scalar_trace_cause, expect.cause);
     check("vector_issue", top->scalar_vector_issue_e, expect.vector_issue);
     if (expect.vector_issue) check("vector_instr", top->scalar_vector_instr_e, expect.vector_instr);
+    check("pixel_issue", top->scalar_pixel_issue_e, expect.pixel_issue);
+    if (expect.pixel_issue) check("pixel_instr", top->scalar_pixel_instr_e, expect.pixel_instr);
+    check("pop_frame_start", top->scalar_pixel_pop_frame_start_e, expect.pop_frame_start);
     check("pop", top->scalar_stream_in_pop_e, expect.pop);
     check("push", top->scalar_stream_out_push_e, expect.push);
     if (expect.push) check("push_flags", top->scalar_stream_out_flags_e, expect.push_flags);
@@ -372,6 +389,9 @@ Result run(Config config) {
     if (top->scalar_host_csr_write) csr[top->scalar_host_csr_waddr] = top->scalar_host_csr_wdata;
     if (top->scalar_window_adv_e) adv_elapsed = 0;
     else if (!stall && adv_elapsed < kAdvSpacing) adv_elapsed++;
+
+    // pixel slot stand-in, busy in the cycles after a gamma until the next unstalled cycle
+    if (!expect.core_stall) pixel_busy = expect.pixel_issue && pixel_op(expect.pixel_instr) == GAMMA;
 
     // data memory responder
     if (responder.waiting) {
@@ -732,7 +752,8 @@ void test_illegal() {
                single(bundle(0, vc(DOTH, 1, 0, 0, 0, dot_fields(0, 0, 0, 0, 0, 1, 0, halo)))), kIllegal, 1);
   expect_cause("illegal_dotv_row", single(bundle(0, vc(DOTV, 1, 0, 0, 0, dot_fields(0, 0, 0, 0, 0, 1, halo, 0)))),
                kIllegal, 1);
-  expect_cause("illegal_pixel", single(bundle(0, 0, 1u << 27)), kIllegal, 1);
+  expect_cause("illegal_pixel_opcode_08", single(bundle(0, 0, 0x08u << 27)), kIllegal, 1);
+  expect_cause("illegal_pixel_opcode_1f", single(bundle(0, 0, 0x1fu << 27)), kIllegal, 1);
   expect_cause("legal_edges",
                program({bundle(0, vc(VSLIDE, 1, 2, 3, 0, kLanes)),
                         bundle(0, vc(DOTH, 1, 0, 0, 0, dot_fields(0, 0, 0, 0, 0, 1, kWinRows - 1, halo - 1))),
@@ -792,6 +813,128 @@ void test_write_conflicts() {
                kWriteConflict, 1 + end);
   expect_cause("conflict_alu_at_lw_end_other", load_then(sc(LW, 5, 1), end, bundle(sc(ADDI, 6, 1))), 0, -1);
   expect_cause("conflict_postinc_same_register", load_then(sc(LW, 1, 1, 0, 1, 0, 4), 1, bundle(sc(NOP))), 0, -1);
+}
+
+long pixel_issues(const Result& result) {
+  long count = 0;
+  for (const auto& out : result.trace) count += out.pixel_issue;
+  return count;
+}
+
+void test_pixel() {
+  // every opcode is legal with its reserved and unused fields set, spaced so no two results meet
+  std::vector<Bundle> bundles{bundle(sc(NOP), 0, px(GAMMA, 1, 2, 3, 0xfff))};
+  for (int i = 0; i < 5; i++) bundles.push_back(bundle(sc(NOP)));
+  for (int op : {DOWN, UP, PACKLO, PACKHI, UNPACKY, UNPACKC}) {
+    bundles.push_back(bundle(sc(NOP), 0, px(op, op + 8, 2, 3, 0xfff)));
+    bundles.push_back(bundle(sc(NOP)));
+    bundles.push_back(bundle(sc(NOP)));
+  }
+  Result r = run(program(bundles));
+  report("pixel_opcodes_lockstep", r.ok, r.message);
+  expect_true("pixel_opcodes_legal", r.ok && first_error(r) == 0 && pixel_issues(r) == 7,
+              "a pixel opcode was refused or not issued");
+
+  // a gamma keeps the slot for the next bundle, stalled or not
+  auto busy_case = [](Bundle second) {
+    return program({bundle(li(7, 1)), bundle(sc(NOP), 0, px(GAMMA, 1, 2)), second, bundle(sc(NOP))});
+  };
+  expect_cause("pixel_busy_pack", busy_case(bundle(sc(NOP), 0, px(PACKLO, 4, 2, 3))), kIllegal, 2);
+  expect_cause("pixel_busy_gamma", busy_case(bundle(sc(NOP), 0, px(GAMMA, 4, 2))), kIllegal, 2);
+  expect_cause("pixel_busy_nop_slot", busy_case(bundle(sc(NOP))), 0, -1);
+  Config config = busy_case(bundle(sc(POP, 5), 0, px(UP, 4, 2)));
+  config.pop_ready = [](long cycle) { return cycle >= 12; };
+  expect_cause("pixel_busy_across_stall", config, kIllegal, 2);
+  r = run(config);
+  expect_true("pixel_busy_other_slot_completes", r.ok && write_cycle(r, false, 5) >= 0, "pop of the faulting bundle");
+  expect_cause("pixel_busy_after_gap",
+               program({bundle(sc(NOP), 0, px(GAMMA, 1, 2)), bundle(sc(NOP)), bundle(sc(NOP), 0, px(PACKLO, 4, 2, 3))}),
+               0, -1);
+
+  // port p against itself, results due in one cycle
+  auto after = [](uint32_t first, int gap, Bundle later) {
+    std::vector<Bundle> bundles{bundle(sc(NOP), 0, first)};
+    for (int i = 1; i < gap; i++) bundles.push_back(bundle(sc(NOP)));
+    bundles.push_back(later);
+    bundles.push_back(bundle(sc(NOP)));
+    return program(bundles);
+  };
+  expect_cause("pixel_port_gamma_pack", after(px(GAMMA, 1), 4, bundle(sc(NOP), 0, px(PACKLO, 9))), kWriteConflict, 4);
+  expect_cause("pixel_port_gamma_down", after(px(GAMMA, 1), 3, bundle(sc(NOP), 0, px(DOWN, 9))), kWriteConflict, 3);
+  expect_cause("pixel_port_gamma_up_apart", after(px(GAMMA, 1), 2, bundle(sc(NOP), 0, px(UP, 9))), 0, -1);
+  expect_cause("pixel_port_down_pack", after(px(DOWN, 1), 1, bundle(sc(NOP), 0, px(PACKHI, 9))), kWriteConflict, 1);
+  expect_cause("pixel_port_pack_pack", after(px(PACKLO, 1), 1, bundle(sc(NOP), 0, px(PACKHI, 1))), 0, -1);
+  config = program({bundle(sc(NOP), 0, px(GAMMA, 1)), bundle(sc(POP, 5)), bundle(sc(NOP)), bundle(sc(NOP)),
+                    bundle(sc(NOP), 0, px(UNPACKY, 9)), bundle(sc(NOP))});
+  config.pop_ready = [](long cycle) { return cycle >= 12; };
+  expect_cause("pixel_port_counts_issue_cycles", config, kWriteConflict, 4);
+
+  // port p against port v, the later instruction faults
+  const uint32_t dot_wb = dot_fields(0, 0, 0, 0, 0, 1, 0, 0);
+  expect_cause("pixel_gamma_then_dot_same", after(px(GAMMA, 9), 1, bundle(sc(NOP), vc(DOTR, 9, 1, 2, 3, dot_wb))),
+               kWriteConflict, 1);
+  expect_cause("pixel_gamma_then_dot_other", after(px(GAMMA, 9), 1, bundle(sc(NOP), vc(DOTR, 8, 1, 2, 3, dot_wb))),
+               0, -1);
+  expect_cause("pixel_down_then_valu_same", after(px(DOWN, 9), 1, bundle(sc(NOP), vc(VADD, 9, 1, 2))),
+               kWriteConflict, 1);
+  auto dot_then = [&](int gap, uint32_t later) {
+    std::vector<Bundle> bundles{bundle(sc(NOP), vc(DOTR, 9, 1, 2, 3, dot_wb))};
+    for (int i = 1; i < gap; i++) bundles.push_back(bundle(sc(NOP)));
+    bundles.push_back(bundle(sc(NOP), 0, later));
+    bundles.push_back(bundle(sc(NOP)));
+    return program(bundles);
+  };
+  expect_cause("pixel_dot_then_down_same", dot_then(2, px(DOWN, 9)), kWriteConflict, 2);
+  expect_cause("pixel_dot_then_pack_same", dot_then(3, px(PACKLO, 9)), kWriteConflict, 3);
+  expect_cause("pixel_dot_then_pack_other", dot_then(3, px(PACKLO, 10)), 0, -1);
+  r = run(dot_then(3, px(PACKLO, 9)));
+  expect_true("pixel_conflict_drops_pixel", r.ok && pixel_issues(r) == 0, "faulting pixel instruction issued");
+
+  // one bundle: the vector slot's write is kept over the pixel slot's
+  config = program({bundle(li(7, 1)), bundle(li(7, 42), vc(VADD, 9, 1, 2), px(PACKLO, 9)), bundle(sc(NOP))});
+  expect_cause("pixel_bundle_vector_kept", config, kWriteConflict, 1);
+  r = run(config);
+  bool vector_issued = false;
+  for (const auto& out : r.trace) vector_issued |= out.vector_issue;
+  expect_true("pixel_bundle_vector_writes", r.ok && vector_issued && pixel_issues(r) == 0 && r.srf[7] == 42,
+              "vector or scalar slot of the bundle dropped, or pixel issued");
+  expect_cause("pixel_bundle_other_register",
+               program({bundle(sc(NOP), vc(VADD, 9, 1, 2), px(PACKLO, 10)), bundle(sc(NOP))}), 0, -1);
+  expect_cause("pixel_bundle_dot_and_pack", program({bundle(sc(NOP), vc(DOTR, 9, 1, 2, 3, dot_wb), px(PACKLO, 9)),
+                                                    bundle(sc(NOP))}),
+               0, -1);
+  config = program({bundle(sc(NOP), vc(VSLIDE, 9, 1, 2, 0, kLanes + 1), px(PACKLO, 9)), bundle(sc(NOP))});
+  expect_cause("pixel_bundle_illegal_vector", config, kIllegal, 0);
+  r = run(config);
+  expect_true("pixel_bundle_illegal_vector_pixel_issues", r.ok && pixel_issues(r) == 1,
+              "pixel slot dropped with a faulting vector slot");
+
+  // port p against port l
+  expect_cause("pixel_pack_then_pop_same", after(px(PACKLO, 9), 1, bundle(sc(POP, 9))), kWriteConflict, 1);
+  expect_cause("pixel_pack_then_pop_other", after(px(PACKLO, 9), 1, bundle(sc(POP, 8))), 0, -1);
+  expect_cause("pixel_gamma_then_pop_same", after(px(GAMMA, 9), 5, bundle(sc(POP, 9))), kWriteConflict, 5);
+  auto load_then = [&](int gap, uint32_t later) {
+    std::vector<Bundle> bundles{bundle(load_address(1, 0x400)), bundle(sc(VLD, 6, 1))};
+    for (int i = 1; i < gap; i++) bundles.push_back(bundle(sc(NOP)));
+    bundles.push_back(bundle(sc(NOP), 0, later));
+    return program(bundles);
+  };
+  const int end = kLatencyLoad - 1;
+  expect_cause("pixel_gamma_at_vld_end_same", load_then(end - 5, px(GAMMA, 6)), kWriteConflict, 1 + end - 5);
+  expect_cause("pixel_gamma_at_vld_end_other", load_then(end - 5, px(GAMMA, 7)), 0, -1);
+  expect_cause("pixel_down_at_vld_end_same", load_then(end - 2, px(DOWN, 6)), kWriteConflict, 1 + end - 2);
+  expect_cause("pixel_pack_at_vld_end_same", load_then(end - 1, px(UNPACKC, 6)), kWriteConflict, 1 + end - 1);
+  expect_cause("pixel_pack_before_vld_end", load_then(end - 2, px(UNPACKC, 6)), 0, -1);
+
+  // the frame-start mark follows an issuing pop only
+  config = program({bundle(sc(POP, 1)), bundle(sc(POP, 2)), bundle(sc(NOP))});
+  config.pop_ready = [](long cycle) { return cycle != 6; };
+  config.pop_frame_start = [](long) { return true; };
+  r = run(config);
+  long marks = 0;
+  for (const auto& out : r.trace) marks += out.pop_frame_start;
+  report("pixel_frame_start_lockstep", r.ok, r.message);
+  expect_true("pixel_frame_start_marks", r.ok && marks == 2, "frame-start mark count");
 }
 
 void test_streams() {
@@ -878,11 +1021,11 @@ void test_host() {
   expect_true("reset_drops_access", !late_write && r.srf_known[3], "access survived the reset or rerun failed");
 }
 
-long g_random_events[6] = {};
+long g_random_events[7] = {};
 std::map<int, int> g_random_causes;
 
 // random bundles; r13 walks a modulo ring, r14 points at plain memory, r15 at the synchronisation window
-void test_random(int seed, int length) {
+void test_random(int seed, int length, bool with_pixel = false) {
   std::mt19937 random(seed);
   auto pick = [&](int n) { return int(random() % unsigned(n)); };
   std::vector<Bundle> bundles;
@@ -892,6 +1035,8 @@ void test_random(int seed, int length) {
   for (const Bundle& b : set_register(15, 0x1f100)) bundles.push_back(b);
   const bool with_errors = seed % 3 == 0;
   int last_adv = -kAdvSpacing;
+  int last_gamma = -2;
+  std::set<int> pixel_lands;
   for (int i = 0; i < length; i++) {
     uint64_t s = 0, v = 0;
     const int kind = pick(100);
@@ -930,7 +1075,19 @@ void test_random(int seed, int length) {
       v = vc(DOTR, pick(32), pick(32), pick(32), pick(32), dot_fields(pick(16), 0, pick(3), pick(4), pick(2), with_errors ? pick(2) : 0, 0, 0));
     }
     if (with_errors && pick(40) == 0) s = sc(0x3a + pick(2));
-    bundles.push_back(bundle(s, v));
+    // without errors a pixel op never follows a gamma or meets another port p result
+    uint32_t p = 0;
+    if (with_pixel && pick(100) < 45) {
+      const int op = 1 + pick(with_errors && pick(20) == 0 ? 9 : 7);
+      const int lands = i + (op == GAMMA ? 5 : op <= UP ? 2 : 1);
+      const bool clash = i == last_gamma + 1 || pixel_lands.count(lands) != 0;
+      if (with_errors || !clash) {
+        p = px(op, pick(32), pick(32), pick(32), random());
+        pixel_lands.insert(lands);
+        if (op == GAMMA) last_gamma = i;
+      }
+    }
+    bundles.push_back(bundle(s, v, p));
   }
   Config config = program(bundles);
   config.mod_base = 0x2000;
@@ -943,7 +1100,7 @@ void test_random(int seed, int length) {
   config.wfl_ready = [mask](long cycle) { return hash32(uint32_t(cycle) * 7 + mask) % 3 != 0; };
   config.max_cycles = 20L * length + 400;
   Result r = run(config);
-  report("random_seed_" + std::to_string(seed), r.ok, r.message);
+  report(std::string(with_pixel ? "random_pixel_seed_" : "random_seed_") + std::to_string(seed), r.ok, r.message);
   for (const auto& out : r.trace) {
     g_random_events[0] += out.issue;
     g_random_events[1] += out.stall == kStallPort;
@@ -951,6 +1108,7 @@ void test_random(int seed, int length) {
     g_random_events[3] += out.vector_issue;
     g_random_events[4] += out.write_b;
     g_random_events[5] += out.write_l;
+    g_random_events[6] += out.pixel_issue;
     if (out.host_error) g_random_causes[out.host_cause]++;
   }
 }
@@ -971,13 +1129,15 @@ int main(int argc, char** argv) {
   test_illegal();
   test_priority();
   test_write_conflicts();
+  test_pixel();
   test_streams();
   test_host();
   for (int seed = 1; seed <= 40; seed++) test_random(seed, 120);
+  for (int seed = 41; seed <= 60; seed++) test_random(seed, 120, true);
   printf("random runs: %ld issues, %ld port stalls, %ld stream stalls, %ld vector issues, %ld port b writes, "
-         "%ld port l writes; errors by cause:",
+         "%ld port l writes, %ld pixel issues; errors by cause:",
          g_random_events[0], g_random_events[1], g_random_events[2], g_random_events[3], g_random_events[4],
-         g_random_events[5]);
+         g_random_events[5], g_random_events[6]);
   for (const auto& [cause, count] : g_random_causes) printf(" %d:%d", cause, count);
   printf("\n");
   printf("scalar: %d passed, %d failed\n", g_passed, g_failed);

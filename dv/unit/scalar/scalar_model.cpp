@@ -203,7 +203,14 @@ Outputs Model::step(const Inputs& in) {
     vector_writes = true;
     if (vop == 0x12 && int(fields & 63) > lanes_) vector_illegal = true;
   }
-  const bool pixel_illegal = ((p >> 27) & 31) != 0;
+
+  // pixel slot checks; reserved fields are ignored, and a gamma keeps the slot for the next bundle
+  const int pop = pixel_op(p);
+  const bool pixel_active = pop >= 0x01 && pop <= 0x07;
+  const bool pixel_illegal = pop > 0x07 || (pixel_active && in.pixel_busy);
+  int pixel_distance = kLatencyPack - 1;
+  if (pop == 0x01) pixel_distance = kLatencyGamma - 1;
+  else if (pop == 0x02 || pop == 0x03) pixel_distance = kLatencyChroma - 1;
 
   // write conflicts against writes already scheduled
   std::vector<PendingWrite> scheduled = vector_writes_;
@@ -225,9 +232,14 @@ Outputs Model::step(const Inputs& in) {
   const int vd = vector_vd(v);
   const bool vector_conflict = vector_writes && conflicts({true, 3, vd, vector_distance});
 
+  // in one bundle the vector slot's write is kept over the pixel slot's
+  if (vector_writes && !vector_illegal && !vector_conflict) scheduled.push_back({true, 3, vd, vector_distance});
+  const bool pixel_conflict = pixel_active && conflicts({true, 4, pixel_vd(p), pixel_distance});
+
   // error priority
   const bool scalar_fault = scalar_illegal || misaligned || range || region || adv_fault || scalar_conflict;
   const bool vector_fault = vector_illegal || vector_conflict;
+  const bool pixel_fault = pixel_illegal || pixel_conflict;
   int cause = kNone;
   if (scalar_illegal || vector_illegal || pixel_illegal) cause = kIllegal;
   else if (loop_cause) cause = loop_cause;
@@ -235,7 +247,7 @@ Outputs Model::step(const Inputs& in) {
   else if (range) cause = kAddrRange;
   else if (region) cause = kAddrRegion;
   else if (adv_fault) cause = kAdvInterval;
-  else if (scalar_conflict || vector_conflict) cause = kWriteConflict;
+  else if (scalar_conflict || vector_conflict || pixel_conflict) cause = kWriteConflict;
   else if (in.range_fault) cause = kFetchRange;
   const bool bundle_error = issue && cause != kNone;
   const bool error_now = bundle_error || bound;
@@ -244,6 +256,7 @@ Outputs Model::step(const Inputs& in) {
   const int error_pc = bound ? access_.pc : in.pc;
   const bool scalar_go = issue && !scalar_fault;
   const bool vector_go = issue && vop != 0 && !vector_fault;
+  const bool pixel_go = issue && pixel_active && !pixel_fault;
 
   // port a
   if (scalar_go && (alu_write || update_ra)) {
@@ -278,6 +291,7 @@ Outputs Model::step(const Inputs& in) {
   // streams, window, control registers
   if (scalar_go && op == 0x2d) {
     out.pop = true;
+    out.pop_frame_start = in.pop_frame_start;
     out.write_l = true;
     out.index_l = rd;
     out.data_l = in.pop_data;
@@ -296,6 +310,10 @@ Outputs Model::step(const Inputs& in) {
   // vector slot
   out.vector_issue = vector_go;
   out.vector_instr = v;
+
+  // pixel slot
+  out.pixel_issue = pixel_go;
+  out.pixel_instr = p;
 
   // branches and loops
   out.loop_push = loop_push;
@@ -351,6 +369,7 @@ Outputs Model::step(const Inputs& in) {
       }
     }
     if (vector_go && vector_writes) next.push_back({true, 3, vd, vector_distance - 1});
+    if (pixel_go) next.push_back({true, 4, pixel_vd(p), pixel_distance - 1});
     vector_writes_ = next;
   }
 

@@ -16,6 +16,9 @@ constexpr int kLatencyStoreSync = 17;
 constexpr int kLatencyAtomic = 20;
 constexpr int kLatencyVectorAlu = 2;
 constexpr int kLatencyDot = 5;
+constexpr int kLatencyGamma = 6;
+constexpr int kLatencyChroma = 3;
+constexpr int kLatencyPack = 2;
 constexpr uint32_t kDmemBytes = 131072;
 constexpr uint32_t kSyncBase = kDmemBytes - 4096;
 constexpr int kPcMask = 2047;
@@ -63,6 +66,8 @@ struct Inputs {
   bool wfl_ready = false;
   bool wff_ready = false;
   bool adv_ready = true;
+  bool pixel_busy = false;
+  bool pop_frame_start = false;
   bool req_ready = false;
   bool rsp_valid = false;
   Vector rsp_data{};
@@ -91,6 +96,9 @@ struct Outputs {
   int cause = 0;
   bool vector_issue = false;
   uint64_t vector_instr = 0;
+  bool pixel_issue = false;
+  uint32_t pixel_instr = 0;
+  bool pop_frame_start = false;
   bool pop = false;
   bool push = false;
   int push_flags = 0;
@@ -140,6 +148,9 @@ inline int vector_op(uint64_t v) { return (v >> 43) & 0x1f; }
 inline int vector_vd(uint64_t v) { return (v >> 38) & 0x1f; }
 inline uint32_t vector_fields(uint64_t v) { return v & 0x7fffff; }
 
+inline int pixel_op(uint32_t p) { return (p >> 27) & 0x1f; }
+inline int pixel_vd(uint32_t p) { return (p >> 22) & 0x1f; }
+
 class Model {
  public:
   Model(int lanes, int win_rows) : lanes_(lanes), win_rows_(win_rows) {}
@@ -159,7 +170,7 @@ class Model {
 
   struct PendingWrite {
     bool vector_file;  // vector register file, else scalar
-    int port;          // 0 a, 1 b, 2 l, 3 v
+    int port;          // 0 a, 1 b, 2 l, 3 v, 4 p
     int index;
     int distance;      // unstalled cycles until the write, 0 is this cycle
   };
