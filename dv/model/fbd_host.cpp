@@ -22,6 +22,16 @@ bool in_coef(uint32_t offset) {
   return offset >= CSR_COEF_BASE && offset < CSR_COEF_BASE + COEF_SETS * COEF_SET_STRIDE;
 }
 
+constexpr uint32_t CSR_GAMMA_CTRL = 0x0c0;
+constexpr uint32_t CSR_GAMMA_STATUS = 0x0c4;
+constexpr uint32_t CSR_GAMMA_ZERO = 0x0c8;
+constexpr uint32_t CSR_CHROMA_DOWN = 0x0e0;
+constexpr uint32_t CSR_CHROMA_UP = 0x0e4;
+constexpr uint32_t CHROMA_UP_FIELD = 0xfffff;
+constexpr uint32_t GAMMA_WINDOW_BYTES = 0x800;
+
+bool in_gamma_zero(uint32_t offset) { return offset >= CSR_GAMMA_ZERO && offset < CSR_GAMMA_ZERO + 16; }
+
 constexpr uint32_t coef_field(int word) {
   return word <= 1 ? 0x0fff0fffu : word == 2 ? 0x001f0fffu : 0xffffffffu;
 }
@@ -32,6 +42,9 @@ bool Model::csr_mapped(uint32_t offset) const {
   if (offset & 3) return false;
   if (offset <= CSR_SCRATCH) return true;
   if (offset >= CSR_IN_FORMAT && offset <= CSR_STREAM_STATUS) return true;
+  if (config_.has_pixel && (offset == CSR_GAMMA_CTRL || offset == CSR_GAMMA_STATUS || in_gamma_zero(offset) ||
+                            offset == CSR_CHROMA_DOWN || offset == CSR_CHROMA_UP))
+    return true;
   return in_coef(offset);
 }
 
@@ -69,6 +82,10 @@ uint32_t Model::csr_read(uint32_t offset, bool host) const {
     case CSR_MOD_BASE: return mod_base_;
     case CSR_MOD_SIZE: return mod_size_;
     case CSR_STREAM_STATUS: return static_cast<uint32_t>(input_.held());
+    case CSR_GAMMA_CTRL: return pixel_.armed() ? 1 : 0;
+    case CSR_GAMMA_STATUS: return static_cast<uint32_t>(pixel_.active_bank());
+    case CSR_CHROMA_DOWN: return chroma_down_;
+    case CSR_CHROMA_UP: return chroma_up_;
     default: return 0;
   }
 }
@@ -87,6 +104,15 @@ void Model::csr_write_core(uint32_t offset, uint32_t value) {
     case CSR_OUT_WIDTH: out_width_ = value & 0xffff; break;
     case CSR_MOD_BASE: mod_base_ = value & 0x1ffff; break;
     case CSR_MOD_SIZE: mod_size_ = value & 0x3ffff; break;
+    case CSR_GAMMA_CTRL:
+      if (config_.has_pixel) pixel_.set_arm(value & 1);
+      break;
+    case CSR_CHROMA_DOWN:
+      if (config_.has_pixel) chroma_down_ = value;
+      break;
+    case CSR_CHROMA_UP:
+      if (config_.has_pixel) chroma_up_ = value & CHROMA_UP_FIELD;
+      break;
     default: break;
   }
 }
@@ -119,8 +145,19 @@ void Model::host_write(uint32_t offset, uint32_t value, uint32_t strobe) {
     return;
   }
 
+  // the shadow window and GAMMA_ZERO ignore wstrb
+  if (config_.has_pixel && offset >= HOST_GAMMA_BASE && offset < HOST_GAMMA_BASE + GAMMA_WINDOW_BYTES) {
+    pixel_.write_shadow((offset - HOST_GAMMA_BASE) >> 2, value);
+    return;
+  }
+
   if (offset >= 0x1000 || !csr_mapped(offset)) {
     host_error_ = true;
+    return;
+  }
+
+  if (in_gamma_zero(offset)) {
+    pixel_.write_zero(static_cast<int>((offset - CSR_GAMMA_ZERO) >> 2), value);
     return;
   }
 
@@ -157,6 +194,11 @@ void Model::host_write(uint32_t offset, uint32_t value, uint32_t strobe) {
     case CSR_OUT_WIDTH: merge(out_width_, value, mask, 0xffff); break;
     case CSR_MOD_BASE: merge(mod_base_, value, mask, 0x1ffff); break;
     case CSR_MOD_SIZE: merge(mod_size_, value, mask, 0x3ffff); break;
+    case CSR_GAMMA_CTRL:
+      if (strobe & 1) pixel_.set_arm(value & 1);
+      break;
+    case CSR_CHROMA_DOWN: merge(chroma_down_, value, mask, 0xffffffffu); break;
+    case CSR_CHROMA_UP: merge(chroma_up_, value, mask, CHROMA_UP_FIELD); break;
     default: host_error_ = true; break;
   }
 }
@@ -180,6 +222,8 @@ uint32_t Model::host_read(uint32_t offset) {
     return static_cast<uint32_t>(dmem_[address]) | (static_cast<uint32_t>(dmem_[address + 1]) << 8) |
            (static_cast<uint32_t>(dmem_[address + 2]) << 16) | (static_cast<uint32_t>(dmem_[address + 3]) << 24);
   }
+
+  if (config_.has_pixel && offset >= HOST_GAMMA_BASE && offset < HOST_GAMMA_BASE + GAMMA_WINDOW_BYTES) return 0;
 
   if (offset >= 0x1000 || !csr_mapped(offset)) {
     host_error_ = true;

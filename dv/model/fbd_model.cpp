@@ -106,6 +106,7 @@ Model::Model(const Config &config)
       adv_interval_(2 * (config.lanes / 16)),
       vbytes_(2 * static_cast<uint32_t>(config.lanes)),
       window_(config.lanes, config.win_rows, config.max_line),
+      pixel_(config.lanes),
       line_width_(static_cast<uint32_t>(config.max_line)),
       out_width_(static_cast<uint32_t>(config.max_line)) {
   if ((lanes_ != 16 && lanes_ != 32) || (rows_ != 3 && rows_ != 5 && rows_ != 7) || config.max_line % lanes_ != 0) {
@@ -160,6 +161,8 @@ void Model::run() {
   have_adv_ = false;
   head_seen_ = false;
   stall_run_ = 0;
+  pixel_busy_ = false;
+  frame_pop_ = false;
   halted_ = false;
   next_fetch_ = start_pc_;
   for (int i = 0; i < 3; ++i) present();
@@ -179,6 +182,9 @@ void Model::core_reset() {
   loops_.clear();
   window_.reset();
   input_.clear();
+  pixel_.core_reset();
+  pixel_busy_ = false;
+  frame_pop_ = false;
   have_adv_ = false;
   line_running_ = false;
   stall_run_ = 0;
@@ -266,11 +272,11 @@ void Model::issue(uint32_t pc, const Bundle &bundle) {
 
   uint64_t scalar = scalar_slot(bundle);
   uint64_t vector = vector_slot(bundle);
-  uint32_t pixel_op = (pixel_slot(bundle) >> 27) & 0x1f;
+  uint32_t pixel = pixel_slot(bundle);
 
   uint32_t scalar_error = check_scalar(scalar, pc);
   uint32_t vector_error = check_vector(vector);
-  uint32_t pixel_error = pixel_op != POP_NOP ? CAUSE_ILLEGAL : CAUSE_NONE;
+  uint32_t pixel_error = check_pixel(pixel);
 
   // write conflicts, the pixel slot faults first, then the vector slot
   std::vector<Planned> kept;
@@ -284,11 +290,18 @@ void Model::issue(uint32_t pc, const Bundle &bundle) {
   }
   if (!vector_error) {
     std::vector<Planned> planned = vector_writes(vector);
-    if (conflicts(planned, kept)) vector_error = CAUSE_WRITE_CONFLICT;
+    if (conflicts(planned, kept)) {
+      vector_error = CAUSE_WRITE_CONFLICT;
+    } else {
+      kept.insert(kept.end(), planned.begin(), planned.end());
+    }
   }
+  if (!pixel_error && conflicts(pixel_writes(pixel), kept)) pixel_error = CAUSE_WRITE_CONFLICT;
 
   if (!scalar_error) execute_scalar(scalar, pc);
   if (!vector_error) execute_vector(vector);
+  if (!pixel_error) execute_pixel(pixel);
+  pixel_busy_ = !pixel_error && field(pixel, 27, 5) == POP_GAMMA;
 
   uint32_t worst = CAUSE_NONE;
   for (uint32_t error : {scalar_error, vector_error, pixel_error}) {
@@ -369,6 +382,14 @@ uint32_t Model::check_vector(uint64_t slot) const {
   return CAUSE_NONE;
 }
 
+// the bundle issued directly after a gamma may hold no pixel-slot instruction, however long it stalled
+uint32_t Model::check_pixel(uint32_t slot) const {
+  uint32_t op = static_cast<uint32_t>(field(slot, 27, 5));
+  if (op == POP_NOP) return CAUSE_NONE;
+  if (!config_.has_pixel || op > POP_UNPACKC || pixel_busy_) return CAUSE_ILLEGAL;
+  return CAUSE_NONE;
+}
+
 std::vector<Model::Planned> Model::scalar_writes(uint64_t slot) const {
   ScalarFields s = scalar_fields(slot);
   std::vector<Planned> planned;
@@ -399,6 +420,14 @@ std::vector<Model::Planned> Model::vector_writes(uint64_t slot) const {
     planned.push_back({Port::VrfV, v.vd, issue_index_ + L_VALU - 1});
   }
   return planned;
+}
+
+std::vector<Model::Planned> Model::pixel_writes(uint32_t slot) const {
+  uint32_t op = static_cast<uint32_t>(field(slot, 27, 5));
+  int vd = static_cast<int>(field(slot, 22, 5));
+  if (op == POP_NOP) return {};
+  int latency = op == POP_GAMMA ? L_GAMMA : op == POP_DOWN || op == POP_UP ? L_CHROMA : L_PACK;
+  return {{Port::VrfP, vd, issue_index_ + latency - 1}};
 }
 
 bool Model::conflicts(const std::vector<Planned> &planned, const std::vector<Planned> &same_bundle) const {
@@ -483,7 +512,10 @@ void Model::execute_scalar(uint64_t slot, uint32_t pc) {
 
     case SOP_WFF: break;
 
-    case SOP_POP: schedule(Port::VrfL, s.rd, 0, input_.take(), now, false); break;
+    case SOP_POP:
+      frame_pop_ = input_.frame_start();
+      schedule(Port::VrfL, s.rd, 0, input_.take(), now, false);
+      break;
 
     case SOP_PUSH: {
       const std::vector<uint16_t> &source = vreg_[s.rd];
@@ -584,6 +616,28 @@ void Model::execute_vector(uint64_t slot) {
   if (v.write_back) schedule(Port::VrfV, v.vd, 0, result, now + L_DOT - 1, false);
 }
 
+void Model::execute_pixel(uint32_t slot) {
+  uint32_t op = static_cast<uint32_t>(field(slot, 27, 5));
+  if (op == POP_NOP) return;
+  int vd = static_cast<int>(field(slot, 22, 5));
+  const std::vector<uint16_t> &va = vreg_[field(slot, 17, 5)];
+  const std::vector<uint16_t> &vb = vreg_[field(slot, 12, 5)];
+  int table = static_cast<int>(field(slot, 10, 2));
+  bool line_start = field(slot, 9, 1) != 0;
+  int component = static_cast<int>(field(slot, 8, 1));
+
+  std::vector<uint16_t> result;
+  switch (op) {
+    case POP_GAMMA: result = pixel_.gamma(table, va); break;
+    case POP_DOWN: result = pixel_.down(line_start, va, vb, chroma_down_, line_width_); break;
+    case POP_UP: result = pixel_.up(line_start, component, va, chroma_up_, line_width_); break;
+    case POP_PACKLO:
+    case POP_PACKHI: result = pixel_.pack(op == POP_PACKHI, va, vb); break;
+    default: result = pixel_.unpack(op == POP_UNPACKC, va, vb); break;
+  }
+  for (const Planned &write : pixel_writes(slot)) schedule(write.port, vd, 0, result, write.due, false);
+}
+
 // cycle bookkeeping
 
 void Model::schedule(Port port, int index, uint32_t scalar, std::vector<uint16_t> vector, int64_t due,
@@ -611,6 +665,12 @@ void Model::raise(uint32_t cause, uint32_t pc) {
 
 void Model::end_cycle(bool issued) {
   if (issued) {
+    // the swap takes ARM as it was at the start of the cycle, before a csrw of this bundle lands
+    if (frame_pop_ && pixel_.armed()) {
+      pixel_.swap();
+      irq_status_ |= 1u << IRQ_GAMMA_SWAP;
+    }
+    frame_pop_ = false;
     for (auto it = pending_.begin(); it != pending_.end();) {
       if (!it->memory && it->due == issue_index_) {
         apply(*it, cycle_);

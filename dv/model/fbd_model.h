@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "fbd_encode.h"
+#include "fbd_pixel.h"
 #include "fbd_stream.h"
 #include "fbd_window.h"
 
@@ -17,6 +18,7 @@ struct Config {
   int win_rows = 5;
   int max_line = 4096;
   bool has_data_memory = false;
+  bool has_pixel = true;
 };
 
 enum class Port { SrfA, SrfB, VrfL, VrfV, VrfP };
@@ -74,6 +76,7 @@ class Model {
   int loop_depth() const { return static_cast<int>(loops_.size()); }
   uint16_t window_cell(int row, int column) const { return window_.cell(row, column); }
   const Window &window() const { return window_; }
+  const PixelSlot &pixel() const { return pixel_; }
 
  private:
   struct Pending {
@@ -119,11 +122,14 @@ class Model {
   void issue(uint32_t pc, const enc::Bundle &bundle);
   uint32_t check_scalar(uint64_t slot, uint32_t pc) const;
   uint32_t check_vector(uint64_t slot) const;
+  uint32_t check_pixel(uint32_t slot) const;
   std::vector<Planned> scalar_writes(uint64_t slot) const;
   std::vector<Planned> vector_writes(uint64_t slot) const;
+  std::vector<Planned> pixel_writes(uint32_t slot) const;
   bool conflicts(const std::vector<Planned> &planned, const std::vector<Planned> &same_bundle) const;
   void execute_scalar(uint64_t slot, uint32_t pc);
   void execute_vector(uint64_t slot);
+  void execute_pixel(uint32_t slot);
   uint32_t access_address(uint64_t slot) const;
 
   // cycle bookkeeping
@@ -161,6 +167,7 @@ class Model {
   std::vector<std::vector<uint16_t>> vreg_;
   std::vector<std::vector<int64_t>> acc_;
   Window window_;
+  PixelSlot pixel_;
   StreamIn input_;
   std::vector<Beat> output_;
   std::vector<uint8_t> dmem_;
@@ -185,6 +192,8 @@ class Model {
   std::array<std::array<uint32_t, 5>, enc::COEF_SETS> coef_words_{};
   bool core_reset_ = false;
   bool dma_reset_ = false;
+  uint32_t chroma_down_ = 0;
+  uint32_t chroma_up_ = 0;
   bool host_error_ = false;
 
   // sequencer
@@ -208,6 +217,10 @@ class Model {
   bool line_running_ = false;
   uint64_t line_start_ = 0;
   uint32_t last_issued_pc_ = 0;
+
+  // pixel slot: the last bundle issued held a gamma, and this bundle pops a start-of-frame group
+  bool pixel_busy_ = false;
+  bool frame_pop_ = false;
 
   std::vector<Issue> issues_;
   std::vector<RegWrite> writes_;

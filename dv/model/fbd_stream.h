@@ -24,6 +24,10 @@ class StreamIn {
 
   bool assemble(int lanes, int components, int line_width);
   std::vector<uint16_t> take();
+  // the assembled group holds the start-of-frame beat; valid between assemble() and the last take()
+  bool frame_start() const {
+    return assembled_ && group_ == 0 && !short_line_ && assembled_beats_ > 0 && queue_.front().user;
+  }
 
   bool wfl_ready(uint32_t threshold);
   bool wff();

@@ -59,5 +59,6 @@ void test_vector();
 void test_dot();
 void test_window();
 void test_stream();
+void test_pixel();
 
 }  // namespace selftest

@@ -31,7 +31,10 @@ void illegal_encodings() {
   expect_eq(cause_of(0, v_doth(1, 0, false, DOT_BASE_RSVD, 0, true, true, 0, 0)), CAUSE_ILLEGAL, "reserved base");
   expect_eq(cause_of(0, v_raw(VOP_DOTR, 1, 2, 3, 4, dot_fields(0, true, 0, 0, true, true, 0, 0))), CAUSE_ILLEGAL,
             "dotr with five terms");
-  expect_eq(cause_of(0, 0, p_raw(POP_GAMMA, 1, 2, 3)), CAUSE_ILLEGAL, "pixel slot not in this release");
+  expect_eq(cause_of(0, 0, p_raw(POP_PACKLO, 1, 2, 3)), CAUSE_NONE, "defined pixel opcode");
+  for (uint32_t op = 0x08; op <= 0x1f; ++op) {
+    expect_eq(cause_of(0, 0, p_raw(op, 1, 2, 3)), CAUSE_ILLEGAL, "undefined pixel opcode " + std::to_string(op));
+  }
   expect_eq(cause_of(0, 0, 0x07ffffff), CAUSE_NONE, "pixel nop ignores its fields");
 
   // window reach of doth and dotv

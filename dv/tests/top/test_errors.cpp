@@ -70,8 +70,7 @@ TOP_TEST(error_illegal) {
   single(bench, "illegal_doth_column", 0, v_doth(13, 0, true, DOT_BASE_ZERO, 0, false, true, halo, halo - 1));
   single(bench, "illegal_dotv_column", 0, v_dotv(13, 0, false, DOT_BASE_ZERO, 0, false, true, 0, -halo - 1));
   single(bench, "illegal_dotv_row", 0, v_dotv(13, 0, false, DOT_BASE_ZERO, 0, false, true, halo, 0));
-  single(bench, "illegal_pixel_gamma", s_li(8, 9), v_add(13, 1, 2), p_raw(POP_GAMMA, 14, 1, 0));
-  single(bench, "illegal_pixel_packlo", 0, 0, p_raw(POP_PACKLO, 14, 1, 2));
+  single(bench, "illegal_pixel_opcode_08", s_li(8, 9), v_add(13, 1, 2), p_raw(0x08, 14, 1, 0));
   single(bench, "illegal_pixel_opcode_1f", 0, 0, p_raw(0x1f, 0, 0, 0));
 }
 

@@ -147,8 +147,9 @@ TOP_TEST(register_access) {
   for (uint32_t offset = 0; offset < 0x100; offset += 4) check_read(offset);
   for (uint32_t offset = 0x400; offset < 0x600; offset += 4) check_read(offset);
   for (uint32_t offset : {0x3fcu, 0x600u, 0x604u, 0x800u, 0xffcu, 0x1000u, 0x8000u, 0x18000u, 0x20000u, 0x3fffcu,
-                          0x40000u, 0x41000u, 0x50000u, 0x507fcu, 0x60000u, 0xffffcu})
+                          0x40000u, 0x41000u, 0x60000u, 0xffffcu})
     bench.host.read(offset, Response::SlvErr);
+  for (uint32_t offset : {0x50000u, 0x507fcu}) check_read(offset);
 
   const uint32_t writable[] = {CSR_START_PC,   CSR_IRQ_ENABLE, CSR_SCRATCH,  CSR_IN_FORMAT,
                                CSR_LINE_WIDTH, CSR_WFL_THRESHOLD, CSR_OUT_WIDTH, CSR_MOD_BASE,
