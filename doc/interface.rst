@@ -141,7 +141,7 @@ read-only register. Address bits [1:0] are ignored. An access takes effect in th
      - fetch-and-add alias of the synchronisation window (not part of this release: ``SLVERR``)
    * - 0x50000 to 0x507ff
      - 2 KB
-     - gamma shadow bank (not part of this release: ``SLVERR``)
+     - gamma shadow bank, write-only (reads return 0), see :doc:`pixel`
 
 Instruction memory window
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -335,12 +335,12 @@ written, and ``W1S`` bits act once and read as 0. The column Core says whether `
      - 0
      - [15:0] ``sat_lo``, [31:16] ``sat_hi``
 
-Coefficient set ``s`` runs from 0 to 15. Words 5 to 7 of each set read as 0 and ignore writes, with ``OKAY``.
+The gamma and chroma registers at 0x0c0 to 0x0e4 are listed in :doc:`pixel`. Coefficient set ``s`` runs from 0
+to 15. Words 5 to 7 of each set read as 0 and ignore writes, with ``OKAY``.
 ``LINE_CYCLES`` counts modulo 2\ :sup:`32`, and ``STREAM_STATUS[12:8]`` does not count the beat held in the output
 register. The DMA
-registers (0x080 to 0x094), the gamma registers (0x0c0 to 0x0d4), the chroma filter registers (0x0e0, 0x0e4)
-and the host fetch-and-add addend (0x0f0) are reserved for units that are not part of this release and are
-unmapped.
+registers (0x080 to 0x094) and the host fetch-and-add addend (0x0f0) are reserved for units that are not part of
+this release and are unmapped.
 
 Meeting requests
 ----------------

@@ -331,11 +331,11 @@ instruction is a legal non-NOP, so ``fbd_vector`` never decodes errors.
    * - ``pixel_vector_write``, ``pixel_vector_waddr``, ``pixel_vector_wdata``
      - in
      -
-     - port P (tied off in this release)
+     - port P
    * - ``pixel_vector_raddr_a``, ``pixel_vector_raddr_b``, ``vector_pixel_rdata_a``, ``vector_pixel_rdata_b``
      - in, out
      -
-     - pixel-slot read ports (unconnected in this release)
+     - pixel-slot read ports, combinational
    * - ``window_vector_cells``
      - in
      - ``WIN_ROWS * WIN_COLS * 16``
@@ -404,6 +404,18 @@ Signals ``m_axis_*`` as at the top, ``core_rst_n`` for the FIFO besides ``rst_n`
 (16), and out ``stream_out_scalar_push_ready`` and ``stream_out_host_fifo_count`` (5). The FIFO holds 16 beats,
 and a push writes all of its beats in one cycle.
 
+``fbd_pixel``
+~~~~~~~~~~~~~
+
+The pixel slot's ports are listed in :doc:`pixel`, section Implementation. ``fbd_scalar`` drives
+``scalar_pixel_issue_e`` and ``scalar_pixel_instr_e`` for a legal, non-faulting, issuing pixel instruction,
+``scalar_pixel_pop_frame_start_e`` for an issuing pop whose group holds the start-of-frame beat, and raises
+``ILLEGAL`` for a pixel instruction while ``pixel_scalar_busy`` is high. The write scoreboard keeps a schedule for
+port P, where results land 5 cycles after issue for ``gamma``, 2 for ``down`` and ``up`` and 1 for pack and
+unpack. A pixel instruction conflicts with its own bundle's vector-slot write only where that write happens, so a
+faulting vector instruction does not block it. ``fbd_host`` merges host and core writes of ``GAMMA_CTRL`` (a host
+write with ``wstrb[0]`` low sends no arm write) and holds a shadow write until ``pixel_host_gamma_ready``.
+
 ``fbd_host``
 ~~~~~~~~~~~~
 
@@ -449,6 +461,9 @@ driven from ``fbd_scalar`` and ``fbd_vector`` and are removed by synthesis becau
    * - ``trace_vrf_write_v``, ``trace_vrf_index_v``, ``trace_vrf_data_v``
      - 1, 5, vector
      - vector port V write
+   * - ``trace_vrf_write_p``, ``trace_vrf_index_p``, ``trace_vrf_data_p``
+     - 1, 5, vector
+     - vector port P write
    * - ``trace_error``, ``trace_cause``
      - 1, ``cause_e``
      - a program error is raised in this cycle

@@ -155,9 +155,9 @@ Units outside the core (stream FIFOs, host, data memory, DMA) keep running. The 
    * - dot product, accumulator result
      - 1 (a dot product issued in the next cycle may accumulate onto it)
      - every cycle
-   * - ``gamma`` (32 lanes)
+   * - ``gamma``
      - 6
-     - pixel slot busy for two cycles
+     - a non-NOP pixel-slot instruction in the next bundle that issues is ``ILLEGAL``
    * - ``down``, ``up``
      - 3
      - every cycle
@@ -225,8 +225,8 @@ bundle holding the access. A bundle at an address past the end of instruction me
      - no error since the last run command
    * - 1
      - ``ILLEGAL``
-     - an undefined opcode, a reserved field value listed below, or a pixel-slot instruction in a build
-       without the pixel slot
+     - an undefined opcode, a reserved field value listed below, or a pixel-slot instruction in the bundle
+       that issues directly after a ``gamma``
    * - 2
      - ``LOOP_OVERFLOW``
      - ``loop`` or ``loopr`` with a non-zero count when three loops are active
@@ -572,7 +572,7 @@ Pixel slot
    * - [7:0]
      - ignored
 
-The pixel slot is not part of this release. Every non-NOP pixel-slot instruction raises ``ILLEGAL``.
+The pixel-slot instructions are specified in :doc:`pixel`. Pixel opcodes 0x08 to 0x1f are ``ILLEGAL``.
 
 Fetch and loops
 ---------------
@@ -685,5 +685,6 @@ Control register access from the core
 
 ``csrr`` reads any register of the control page (byte offsets 0x000 to 0xfff) as the host would, without the
 side effects of host reads. ``csrw`` writes ``SCRATCH``, ``OUT_WIDTH``, ``MOD_BASE``, ``MOD_SIZE``,
-``WFL_THRESHOLD`` and the coefficient sets, and has no effect on any other offset. Where the host and the core
+``WFL_THRESHOLD``, ``GAMMA_CTRL``, ``CHROMA_DOWN``, ``CHROMA_UP`` and the coefficient sets, and has no effect on
+any other offset. Where the host and the core
 write one register in the same cycle, the core's value is kept and the host's write is lost.
