@@ -45,7 +45,9 @@ project exercises the row today.
        host bus.
      - major
      - Each bank sits in its own macros, and a shadow write waits only for a gamma still reading the old bank.
-     - not yet covered (pixel slot not built)
+     - pixel testbench (shadow writes during back-to-back gammas with six swaps, longest wait two cycles),
+       top-level test ``pixel_gamma_swap``. The top-level test ``pixel_gamma_shadow_writes`` is a known failure of
+       the test itself (see the known issues).
    * - R6
      - The loop buffer kept only bundles fetched in the first iteration, so a bundle skipped by a branch then
        played stale on iteration 2.
@@ -86,7 +88,8 @@ project exercises the row today.
      - A 12-bit integer gamma output exceeds 1 LSB in the top octave.
      - major
      - The reference tables produce a 12.3 fixed-point output.
-     - not yet covered (pixel slot not built)
+     - top-level test ``pixel_gamma_tables`` (every 12-bit code through the four reference tables, bit-exact
+       against NumPy and within 1 LSB of the double-precision curves), ``dv/py/gamma_accuracy.py``
    * - S1
      - With ``L_LD`` = 8, load B one bundle after load A stalls on the port while the stall freezes A's latency
        counter, so two results wait in a port built for one.
@@ -125,4 +128,5 @@ project exercises the row today.
      - major
      - A gamma issued before the swap finishes its table reads during a stall into a hold register per half, and
        the shadow write is released when those reads are done.
-     - not yet covered (pixel slot not built)
+     - pixel testbench (a gamma just before and in the swapping pop, then a long stall while the host rewrites
+       the rows it reads), top-level test ``pixel_gamma_backpressure``
