@@ -43,10 +43,12 @@ one-port RAM wrapper. The banks are interleaved on address bits [5:3]:
      - 16 bytes
      - banks ``2 * addr[5:4]`` and ``2 * addr[5:4] + 1``
      - all four
-   * - ``MEM_VECTOR`` (512 bits)
-     - 64 bytes
-     - all eight
-     - all sixteen
+   * - ``MEM_VECTOR`` (``LANES * 16`` bits)
+     - ``VBYTES`` (64 at 32 lanes)
+     - ``VBYTES / 8`` banks from bank ``addr[5:3]`` rounded down (all eight at 32 lanes)
+     - both macros of each bank used
+
+Byte ``a`` of an access sits in bits ``[8a+7:8a]`` of ``wdata`` and ``rdata``.
 
 Because every write covers whole macro rows, no write needs a read-modify-write. A bank serves one access per
 cycle even where two word accesses fall in different macros of it. The top 4 KB (``SYNC_BASE`` = 0x1f000 to
@@ -57,7 +59,8 @@ Ports
 -----
 
 The arbiter has one request port and one response port for each requester. All signals are synchronous to
-``clk`` and the block is reset by ``system_rst_n``. Types come from ``fbd_pkg``.
+``clk`` and the block is reset by its ``rst_n`` port, which the top level connects to ``system_rst_n``. Types
+come from ``fbd_pkg``. The vector width follows the ``LANES`` parameter.
 
 .. list-table::
    :header-rows: 1
@@ -200,8 +203,9 @@ Arbiter state
      - one per requester
      - a request from its transfer until it is granted (for an atomic, until its load phase is granted)
    * - age matrix
-     - three bits
-     - for each pair of waiting requests, which one was transferred first (neither, when both came in one cycle)
+     - four bits, one for each of the load-store port and the host against each other requester
+     - for each pair of waiting requests, whether one was transferred strictly before the other (neither, when
+       both came in one cycle)
    * - round-robin pointer
      - two bits
      - the requester that comes first in the round-robin order (load-store, DMA, host, cyclic)
