@@ -1,4 +1,5 @@
 rtl/fbd_pkg.sv
+rtl/dmem/fbd_dmem_pkg.sv
 rtl/pixel/fbd_pixel_pkg.sv
 rtl/core/fbd_scalar_pkg.sv
 rtl/common/fbd_clock_gate.sv
@@ -29,11 +30,16 @@ rtl/pixel/fbd_chroma_down.sv
 rtl/pixel/fbd_chroma_up.sv
 rtl/pixel/fbd_pixel.sv
 rtl/core/fbd_core.sv
+rtl/dmem/fbd_dmem_bank.sv
+rtl/dmem/fbd_dmem_port.sv
+rtl/dmem/fbd_dmem_arbiter.sv
+rtl/dmem/fbd_dmem.sv
 rtl/stream/fbd_unpacker.sv
 rtl/stream/fbd_stream_in.sv
 rtl/stream/fbd_stream_out.sv
 rtl/host/fbd_axil_slave.sv
 rtl/host/fbd_host_regs.sv
 rtl/host/fbd_host_imem.sv
+rtl/host/fbd_host_dmem.sv
 rtl/host/fbd_host.sv
 rtl/fbd_top.sv

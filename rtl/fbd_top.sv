@@ -83,9 +83,11 @@ module fbd_top
   logic system_rst_n;
   logic core_rst_n;
   logic core_reset_request_n;
+  logic core_dmem_idle_q;
 
   // host to core
   logic host_core_reset;
+  logic host_dma_reset;
   logic host_scalar_run;
   logic host_scalar_halt;
   logic [PC_BITS-1:0] host_scalar_start_pc;
@@ -152,12 +154,25 @@ module fbd_top
   logic [4:0] stream_out_host_fifo_count;
   logic [VECTOR_WIDTH-1:0] vector_lsu_rdata_e;
 
-  // data-memory port, held idle until the data memory is built
+  // data memory
   logic scalar_dmem_req_valid;
   mem_req_t scalar_dmem_req;
   logic dmem_scalar_req_ready;
   logic dmem_scalar_rsp_valid;
   mem_rsp_t dmem_scalar_rsp;
+  logic dma_dmem_req_valid;
+  mem_req_t dma_dmem_req;
+  logic dmem_dma_req_ready;
+  logic dmem_dma_rsp_valid;
+  mem_rsp_t dmem_dma_rsp;
+  logic host_dmem_req_valid;
+  mem_req_t host_dmem_req;
+  logic dmem_host_req_ready;
+  logic dmem_host_rsp_valid;
+  mem_rsp_t dmem_host_rsp;
+  logic host_dmem_core_reset;
+  logic host_dmem_dma_reset;
+  logic dmem_host_core_idle;
 
   // trace nets for the testbench
   // The bound trace probe is their only reader, so synthesis removes them.
@@ -191,7 +206,17 @@ module fbd_top
       .rst_n_out(system_rst_n)
   );
 
-  assign core_reset_request_n = system_rst_n & ~host_core_reset;
+  // The core leaves its soft reset only once the data memory holds nothing of it.
+  // The idle flag is registered so that the synchronizer input is driven by flops only.
+  always_ff @(posedge clk or negedge system_rst_n) begin
+    if (!system_rst_n) begin
+      core_dmem_idle_q <= 1'b1;
+    end else begin
+      core_dmem_idle_q <= dmem_host_core_idle;
+    end
+  end
+
+  assign core_reset_request_n = system_rst_n & ~host_core_reset & (core_rst_n | core_dmem_idle_q);
 
   fbd_reset_sync u_core_reset_sync (
       .clk      (clk),
@@ -229,6 +254,7 @@ module fbd_top
       .s_axil_rready               (s_axil_rready),
       .irq                         (irq),
       .host_core_reset             (host_core_reset),
+      .host_dma_reset              (host_dma_reset),
       .host_scalar_run             (host_scalar_run),
       .host_scalar_halt            (host_scalar_halt),
       .host_scalar_start_pc        (host_scalar_start_pc),
@@ -276,7 +302,12 @@ module fbd_top
       .stream_in_host_line_short   (stream_in_host_line_short),
       .stream_in_host_line_long    (stream_in_host_line_long),
       .stream_in_host_fifo_count   (stream_in_host_fifo_count),
-      .stream_out_host_fifo_count  (stream_out_host_fifo_count)
+      .stream_out_host_fifo_count  (stream_out_host_fifo_count),
+      .host_dmem_req_valid         (host_dmem_req_valid),
+      .host_dmem_req               (host_dmem_req),
+      .dmem_host_req_ready         (dmem_host_req_ready),
+      .dmem_host_rsp_valid         (dmem_host_rsp_valid),
+      .dmem_host_rsp               (dmem_host_rsp)
   );
 
   // core
@@ -366,6 +397,39 @@ module fbd_top
       .trace_cause                     (trace_cause)
   );
 
+  // data memory
+  assign host_dmem_core_reset = host_core_reset | ~core_rst_n;
+  assign host_dmem_dma_reset  = host_dma_reset;
+
+  fbd_dmem #(
+      .LANES(LANES)
+  ) u_dmem (
+      .clk                  (clk),
+      .rst_n                (system_rst_n),
+      .scalar_dmem_req_valid(scalar_dmem_req_valid),
+      .scalar_dmem_req      (scalar_dmem_req),
+      .dmem_scalar_req_ready(dmem_scalar_req_ready),
+      .dmem_scalar_rsp_valid(dmem_scalar_rsp_valid),
+      .dmem_scalar_rsp      (dmem_scalar_rsp),
+      .dma_dmem_req_valid   (dma_dmem_req_valid),
+      .dma_dmem_req         (dma_dmem_req),
+      .dmem_dma_req_ready   (dmem_dma_req_ready),
+      .dmem_dma_rsp_valid   (dmem_dma_rsp_valid),
+      .dmem_dma_rsp         (dmem_dma_rsp),
+      .host_dmem_req_valid  (host_dmem_req_valid),
+      .host_dmem_req        (host_dmem_req),
+      .dmem_host_req_ready  (dmem_host_req_ready),
+      .dmem_host_rsp_valid  (dmem_host_rsp_valid),
+      .dmem_host_rsp        (dmem_host_rsp),
+      .host_dmem_core_reset (host_dmem_core_reset),
+      .host_dmem_dma_reset  (host_dmem_dma_reset),
+      .dmem_host_core_idle  (dmem_host_core_idle)
+  );
+
+  // dma port idle until the dma engine is built
+  assign dma_dmem_req_valid = 1'b0;
+  assign dma_dmem_req = '0;
+
   // streams
   fbd_stream_in #(
       .LANES(LANES)
@@ -425,14 +489,10 @@ module fbd_top
     m_axi_rresp,
     m_axi_rlast,
     m_axi_rvalid,
-    scalar_dmem_req_valid,
-    scalar_dmem_req
+    dmem_dma_req_ready,
+    dmem_dma_rsp_valid,
+    dmem_dma_rsp
   };
-
-  // data memory not in this release: no request is ever accepted or answered
-  assign dmem_scalar_req_ready = 1'b0;
-  assign dmem_scalar_rsp_valid = 1'b0;
-  assign dmem_scalar_rsp = '0;
 
   // system memory master idle until the dma engine is built
   assign m_axi_awid = '0;

@@ -7,3 +7,4 @@ dv/sva/fbd_pixel_checker.sv
 dv/sva/fbd_axis_checker.sv
 dv/sva/fbd_axil_checker.sv
 dv/sva/fbd_stream_in_checker.sv
+dv/sva/fbd_dmem_checker.sv

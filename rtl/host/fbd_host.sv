@@ -32,6 +32,7 @@ module fbd_host
     output logic irq,
 
     output logic                                   host_core_reset,
+    output logic                                   host_dma_reset,
     output logic                                   host_scalar_run,
     output logic                                   host_scalar_halt,
     output logic [                    PC_BITS-1:0] host_scalar_start_pc,
@@ -83,7 +84,13 @@ module fbd_host
     input logic       stream_in_host_line_short,
     input logic       stream_in_host_line_long,
     input logic [6:0] stream_in_host_fifo_count,
-    input logic [4:0] stream_out_host_fifo_count
+    input logic [4:0] stream_out_host_fifo_count,
+
+    output logic     host_dmem_req_valid,
+    output mem_req_t host_dmem_req,
+    input  logic     dmem_host_req_ready,
+    input  logic     dmem_host_rsp_valid,
+    input  mem_rsp_t dmem_host_rsp
 );
 
   logic                        slave_host_access_valid;
@@ -98,6 +105,7 @@ module fbd_host
   logic                        control_page;
   logic                        imem_window;
   logic                        gamma_window;
+  logic                        dmem_window;
   logic                        gamma_window_write;
   logic                        regs_gamma_zero_write;
   logic [                 1:0] regs_gamma_zero_table;
@@ -108,6 +116,10 @@ module fbd_host
   logic [  AXIL_DATA_BITS-1:0] imem_slave_rdata;
   logic                        imem_regs_access_error;
   logic                        regs_imem_allowed;
+  logic [  AXIL_DATA_BITS-1:0] regs_dmem_faa_addend;
+  logic                        dmem_slave_done;
+  logic                        dmem_slave_error;
+  logic [  AXIL_DATA_BITS-1:0] dmem_slave_rdata;
   logic                        unused_prot;
 
   // protection bits carry no meaning here
@@ -144,13 +156,14 @@ module fbd_host
   );
 
   // address map
-  // data memory and the atomic aliases answer SLVERR in this release, like
-  // every unmapped address
   assign control_page = slave_host_access_address[AXIL_ADDR_BITS-1:12] == '0;
   assign imem_window = slave_host_access_address[AXIL_ADDR_BITS-1:15] ==
       HOST_IMEM_BASE[AXIL_ADDR_BITS-1:15];
   assign gamma_window = slave_host_access_address[AXIL_ADDR_BITS-1:11] ==
       HOST_GAMMA_BASE[AXIL_ADDR_BITS-1:11];
+  assign dmem_window = slave_host_access_address[AXIL_ADDR_BITS-1:17] ==
+      HOST_DMEM_BASE[AXIL_ADDR_BITS-1:17] || slave_host_access_address[AXIL_ADDR_BITS-1:13] ==
+      HOST_TAS_BASE[AXIL_ADDR_BITS-1:13];
 
   // a shadow write holds the slave until the table unit takes it
   always_comb begin
@@ -166,6 +179,10 @@ module fbd_host
       host_slave_access_done  = imem_slave_done;
       host_slave_access_error = imem_slave_error;
       host_slave_access_rdata = imem_slave_rdata;
+    end else if (dmem_window) begin
+      host_slave_access_done  = dmem_slave_done;
+      host_slave_access_error = dmem_slave_error;
+      host_slave_access_rdata = dmem_slave_rdata;
     end else begin
       host_slave_access_done  = 1'b1;
       host_slave_access_error = 1'b1;
@@ -197,8 +214,10 @@ module fbd_host
       .regs_slave_rdata            (regs_slave_rdata),
       .imem_regs_access_error      (imem_regs_access_error),
       .regs_imem_allowed           (regs_imem_allowed),
+      .regs_dmem_faa_addend        (regs_dmem_faa_addend),
       .irq                         (irq),
       .host_core_reset             (host_core_reset),
+      .host_dma_reset              (host_dma_reset),
       .host_scalar_run             (host_scalar_run),
       .host_scalar_halt            (host_scalar_halt),
       .host_scalar_start_pc        (host_scalar_start_pc),
@@ -259,6 +278,25 @@ module fbd_host
       .host_fetch_imem_wdata  (host_fetch_imem_wdata),
       .fetch_host_imem_rvalid (fetch_host_imem_rvalid),
       .fetch_host_imem_rdata  (fetch_host_imem_rdata)
+  );
+
+  fbd_host_dmem u_dmem (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .slave_dmem_valid    (slave_host_access_valid && dmem_window),
+      .slave_dmem_write    (slave_host_access_write),
+      .slave_dmem_address  (slave_host_access_address),
+      .slave_dmem_wdata    (slave_host_access_wdata),
+      .slave_dmem_strobe   (slave_host_access_strobe),
+      .regs_dmem_faa_addend(regs_dmem_faa_addend),
+      .dmem_slave_done     (dmem_slave_done),
+      .dmem_slave_error    (dmem_slave_error),
+      .dmem_slave_rdata    (dmem_slave_rdata),
+      .host_dmem_req_valid (host_dmem_req_valid),
+      .host_dmem_req       (host_dmem_req),
+      .dmem_host_req_ready (dmem_host_req_ready),
+      .dmem_host_rsp_valid (dmem_host_rsp_valid),
+      .dmem_host_rsp       (dmem_host_rsp)
   );
 
 endmodule

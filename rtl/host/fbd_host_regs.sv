@@ -20,8 +20,11 @@ module fbd_host_regs
     input  logic imem_regs_access_error,
     output logic regs_imem_allowed,
 
+    output logic [AXIL_DATA_BITS-1:0] regs_dmem_faa_addend,
+
     output logic                                   irq,
     output logic                                   host_core_reset,
+    output logic                                   host_dma_reset,
     output logic                                   host_scalar_run,
     output logic                                   host_scalar_halt,
     output logic [                    PC_BITS-1:0] host_scalar_start_pc,
@@ -109,6 +112,7 @@ module fbd_host_regs
     logic gamma_bank;
     logic [31:0] chroma_down_q;
     logic [19:0] chroma_up_q;
+    logic [31:0] faa_addend_q;
     logic [4:0] stream_out_host_fifo_count;
     logic [6:0] stream_in_host_fifo_count;
     logic [COEF_SETS*CoefSetBits-1:0] coef;
@@ -138,6 +142,7 @@ module fbd_host_regs
   logic           [              17:0] mod_size_q;
   logic           [              31:0] chroma_down_q;
   logic           [              19:0] chroma_up_q;
+  logic           [              31:0] faa_addend_q;
   coef_set_t                           coef_q             [COEF_SETS];
   logic                                run_q;
   logic                                halt_q;
@@ -292,6 +297,10 @@ module fbd_host_regs
           result.writable = 1'b1;
           result.value = 32'(state.chroma_up_q);
         end
+        CSR_HOST_FAA_ADDEND: begin
+          result.writable = 1'b1;
+          result.value = state.faa_addend_q;
+        end
         CSR_STREAM_STATUS: begin
           result.value = {
             19'd0, state.stream_out_host_fifo_count, 1'b0, state.stream_in_host_fifo_count
@@ -341,6 +350,7 @@ module fbd_host_regs
   assign read_state.gamma_bank = pixel_host_gamma_bank;
   assign read_state.chroma_down_q = chroma_down_q;
   assign read_state.chroma_up_q = chroma_up_q;
+  assign read_state.faa_addend_q = faa_addend_q;
   assign read_state.stream_out_host_fifo_count = stream_out_host_fifo_count;
   assign read_state.stream_in_host_fifo_count = stream_in_host_fifo_count;
   assign read_state.coef = host_vector_coef;
@@ -529,6 +539,15 @@ module fbd_host_regs
     end
   end
 
+  // fetch-and-add addend, host only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      faa_addend_q <= '0;
+    end else if (host_write && host_word == CSR_HOST_FAA_ADDEND) begin
+      faa_addend_q <= host_merged;
+    end
+  end
+
   // registers the core may also write, the core wins a same-cycle write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -637,6 +656,8 @@ module fbd_host_regs
   // outputs to the core and streams
   assign irq = irq_q;
   assign host_core_reset = ctrl_core_reset_q;
+  assign host_dma_reset = ctrl_dma_reset_q;
+  assign regs_dmem_faa_addend = faa_addend_q;
   assign host_scalar_run = run_q;
   assign host_scalar_halt = halt_q;
   assign host_scalar_start_pc = start_pc_q;

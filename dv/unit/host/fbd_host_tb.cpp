@@ -55,17 +55,34 @@ enum Offset : uint32_t {
   GAMMA_ZERO0 = 0x0c8,
   CHROMA_DOWN = 0x0e0,
   CHROMA_UP = 0x0e4,
+  FAA_ADDEND = 0x0f0,
   COEF_BASE = 0x400,
 };
 
 constexpr uint32_t kGammaBase = 0x50000;
 constexpr uint32_t kGammaLimit = 0x507ff;
 
+// data memory window and the atomic aliases of the synchronisation window
+constexpr uint32_t kDmemBase = 0x20000;
+constexpr uint32_t kDmemLimit = 0x3ffff;
+constexpr uint32_t kTasBase = 0x40000;
+constexpr uint32_t kFaaBase = 0x41000;
+constexpr uint32_t kAliasLimit = 0x41fff;
+constexpr uint32_t kSyncBase = 0x1f000;
+constexpr uint32_t kSyncBytes = 0x1000;
+
+// request operations and sizes of the data memory port
+constexpr int kMemRead = 0;
+constexpr int kMemWrite = 1;
+constexpr int kMemTas = 2;
+constexpr int kMemFaa = 3;
+constexpr int kMemWord = 0;
+
 const std::vector<uint32_t> kNamedOffsets = {
     ID,          PARAMS,     CTRL,         STATUS,     START_PC,  PC,        CAUSE,
     ERROR_PC,    CYCLE_LO,   CYCLE_HI,     LINE_CYCLES, IRQ_STATUS, IRQ_ENABLE, ERROR_STATUS,
     SCRATCH,     IN_FORMAT,  LINE_WIDTH,   WFL_THRESHOLD, OUT_WIDTH, MOD_BASE, MOD_SIZE,
-    STREAM_STATUS};
+    STREAM_STATUS, FAA_ADDEND};
 
 const std::vector<uint32_t> kCoreWritable = {SCRATCH, OUT_WIDTH, MOD_BASE, MOD_SIZE, WFL_THRESHOLD};
 
@@ -77,6 +94,24 @@ const std::vector<uint32_t> kPixelCoreWritable = {GAMMA_CTRL, CHROMA_DOWN, CHROM
 bool is_coef(uint32_t offset) { return offset >= 0x400 && offset < 0x400 + 32 * kCoefSets; }
 bool is_gamma_zero(uint32_t offset) { return offset >= GAMMA_ZERO0 && offset <= GAMMA_ZERO0 + 12; }
 bool is_gamma_window(uint32_t address) { return address >= kGammaBase && address <= kGammaLimit; }
+bool is_dmem_window(uint32_t address) { return address >= kDmemBase && address <= kDmemLimit; }
+bool is_alias_window(uint32_t address) { return address >= kTasBase && address <= kAliasLimit; }
+
+// data memory byte address of a host access in the window or an alias, bits [1:0] cleared
+uint32_t dmem_address_of(uint32_t address) {
+  if (is_alias_window(address)) return kSyncBase + (address & (kSyncBytes - 4));
+  return (address - kDmemBase) & ~3u;
+}
+
+// contents of a word never written, the same in the memory stand-in and the model
+uint32_t initial_word(uint32_t word) { return word * 0x9e3779b1u ^ 0x5bd1e995u; }
+
+// expected data memory request of one host access
+struct MemRequest {
+  int op = kMemRead;
+  uint32_t address = 0;
+  uint32_t wdata = 0;
+};
 
 uint32_t strobe_mask(uint8_t strobe) {
   uint32_t mask = 0;
@@ -117,6 +152,7 @@ struct Access {
   uint32_t address = 0;
   uint32_t data = 0;
   uint8_t strobe = 0xf;
+  int dmem_requests = 0;
 };
 
 struct PortWrite {
@@ -152,6 +188,7 @@ class Model {
     mod_base = mod_size = 0;
     chroma_down = chroma_up = 0;
     for (auto& set : coef) set.fill(0);
+    faa_addend = 0;
     run_pulse = halt_pulse = irq = false;
     read_started = false;
   }
@@ -224,6 +261,8 @@ class Model {
         return chroma_down;
       case CHROMA_UP:
         return chroma_up;
+      case FAA_ADDEND:
+        return faa_addend;
       default:
         return -1;
     }
@@ -261,7 +300,28 @@ class Model {
     bool imem_read_allowed = false;
     GammaWrite shadow_write;
     GammaWrite arm_write;
+    bool dmem_request = false;
   };
+
+  uint32_t dmem_word(uint32_t address) const {
+    auto found = dmem.find(address >> 2);
+    return found == dmem.end() ? initial_word(address >> 2) : found->second;
+  }
+
+  // the request a data memory access must send, with the addend as it stands now
+  MemRequest request_of(const Access& access) const {
+    MemRequest request;
+    const uint32_t address = access.address & 0xfffff;
+    request.address = dmem_address_of(address);
+    if (access.write) {
+      request.op = kMemWrite;
+      request.wdata = access.data;
+    } else if (is_alias_window(address)) {
+      request.op = address >= kFaaBase ? kMemFaa : kMemTas;
+      request.wdata = request.op == kMemFaa ? faa_addend : 0;
+    }
+    return request;
+  }
 
   StepResult step(const CycleInputs& in, const Access* write, const Access* read,
                   const Access* imem_read_start) {
@@ -317,7 +377,11 @@ class Model {
         result.shadow_write.valid = true;
         result.shadow_write.address = (address >> 2) & 0x1ff;
         result.shadow_write.data = write->data;
+      } else if (is_dmem_window(address) && write->strobe == 0xf) {
+        result.dmem_request = true;
+        next.dmem[dmem_address_of(address) >> 2] = write->data;
       } else {
+        // unmapped, an alias write, or a data memory write without every byte
         result.response = kSlvErr;
       }
     }
@@ -347,6 +411,13 @@ class Model {
         }
       } else if (is_gamma_window(address)) {
         result.rdata = 0;
+      } else if (is_dmem_window(address) || is_alias_window(address)) {
+        const MemRequest request = request_of(*read);
+        const uint32_t old = dmem_word(request.address);
+        result.dmem_request = true;
+        result.rdata = old;
+        if (request.op == kMemTas) next.dmem[request.address >> 2] = 1;
+        if (request.op == kMemFaa) next.dmem[request.address >> 2] = old + faa_addend;
       } else {
         result.response = kSlvErr;
       }
@@ -453,6 +524,9 @@ class Model {
       case CHROMA_UP:
         chroma_up = merged & 0xfffff;
         break;
+      case FAA_ADDEND:
+        faa_addend = merged;
+        break;
       default:
         break;
     }
@@ -540,7 +614,9 @@ class Model {
   uint32_t mod_size = 0;
   uint32_t chroma_down = 0;
   uint32_t chroma_up = 0;
+  uint32_t faa_addend = 0;
   std::array<std::array<uint32_t, 5>, kCoefSets> coef{};
+  std::map<uint32_t, uint32_t> dmem;
   bool run_pulse = false;
   bool halt_pulse = false;
   bool irq = false;
@@ -637,6 +713,10 @@ class Bench {
     top_->rst_n = 1;
     model_.reset();
     bvalid_prev_ = rvalid_prev_ = false;
+    dmem_busy_ = dmem_respond_ = false;
+    // a reset can cut a host access after the memory has taken it, so the model
+    // takes the contents the memory stand-in holds
+    model_.dmem = dmem_memory_;
   }
 
   void queue_write(uint32_t address, uint32_t data, uint8_t strobe = 0xf) {
@@ -669,6 +749,11 @@ class Bench {
   }
 
   uint64_t responses(int code) const { return code == kSlvErr ? slverr_count_ : okay_count_; }
+  uint64_t dmem_requests() const { return dmem_requests_; }
+  void set_dmem_latency(int low, int high) {
+    dmem_latency_low_ = low;
+    dmem_latency_high_ = high;
+  }
   uint64_t shadow_writes() const { return shadow_writes_; }
 
   // one clock cycle of the whole bench
@@ -805,6 +890,13 @@ class Bench {
     top_->pixel_host_gamma_swap = in.gamma_swap;
     top_->pixel_host_gamma_ready = gamma_ready_;
 
+    // data memory stand-in, ready while it holds no request and never in reset
+    dmem_respond_ = dmem_busy_ && dmem_countdown_ == 0;
+    top_->dmem_host_req_ready = !dmem_busy_;
+    top_->dmem_host_rsp_valid = dmem_respond_;
+    for (int w = 0; w < 16; w++) top_->dmem_host_rsp[w] = rng_();
+    if (dmem_respond_) top_->dmem_host_rsp[0] = dmem_rdata_;
+
     // instruction memory read data, one cycle after the read
     top_->fetch_host_imem_rvalid = fetch_rvalid_;
     for (int w = 0; w < 4; w++) top_->fetch_host_imem_rdata[w] = fetch_rvalid_ ? fetch_rdata_[w] : rng_();
@@ -877,6 +969,7 @@ class Bench {
       }
     };
     expect("host_core_reset", t->host_core_reset, m.core_reset);
+    expect("host_dma_reset", t->host_dma_reset, m.dma_reset);
     expect("host_scalar_run", t->host_scalar_run, m.run_pulse);
     expect("host_scalar_halt", t->host_scalar_halt, m.halt_pulse);
     expect("host_scalar_start_pc", t->host_scalar_start_pc, m.start_pc);
@@ -927,10 +1020,55 @@ class Bench {
     held_data_ = t->host_pixel_gamma_wdata;
     arm_write_ = t->host_pixel_gamma_arm_write;
     arm_value_ = t->host_pixel_gamma_arm;
+    sample_dmem();
     port_valid_ = t->host_fetch_imem_valid;
     port_write_ = t->host_fetch_imem_write;
     port_address_ = t->host_fetch_imem_address;
     for (int w = 0; w < 4; w++) port_wdata_[w] = t->host_fetch_imem_wdata[w];
+  }
+
+  // request fields of the data memory port, from the packed request
+  MemRequest dmem_request() const {
+    const auto& req = top_->host_dmem_req;
+    MemRequest request;
+    request.wdata = req[0];
+    request.address = req[16] & 0x1ffff;
+    request.op = (req[16] >> 19) & 3;
+    return request;
+  }
+  int dmem_size() const { return (top_->host_dmem_req[16] >> 17) & 3; }
+
+  // a request is checked against the access it serves when the memory takes it,
+  // and the memory stand-in performs it then
+  void sample_dmem() {
+    auto* t = top_.get();
+    dmem_transfer_ = false;
+    if (!t->rst_n) return;
+    if (!t->host_dmem_req_valid || dmem_busy_) return;
+    dmem_transfer_ = true;
+    const MemRequest got = dmem_request();
+    std::optional<Pending>& pending = got.op == kMemWrite ? write_ : read_;
+    if (!pending) {
+      result_.fail("cycle %llu: data memory request with no host access", (unsigned long long)cycle_);
+      return;
+    }
+    pending->access.dmem_requests++;
+    const MemRequest want = model_.request_of(pending->access);
+    if (dmem_size() != kMemWord) result_.fail("data memory request of size %d", dmem_size());
+    if (got.op != want.op || (got.address & ~3u) != want.address ||
+        ((want.op == kMemWrite || want.op == kMemFaa) && got.wdata != want.wdata)) {
+      result_.fail("host access 0x%05x: request op %d at 0x%05x data 0x%08x, expected op %d at 0x%05x data 0x%08x",
+                   pending->access.address, got.op, got.address, got.wdata, want.op, want.address, want.wdata);
+    }
+
+    const uint32_t word = got.address >> 2;
+    auto found = dmem_memory_.find(word);
+    const uint32_t old = found == dmem_memory_.end() ? initial_word(word) : found->second;
+    dmem_rdata_ = old;
+    if (got.op == kMemWrite) dmem_memory_[word] = got.wdata;
+    if (got.op == kMemTas) dmem_memory_[word] = 1;
+    if (got.op == kMemFaa) dmem_memory_[word] = old + got.wdata;
+    dmem_requests_++;
   }
 
   bool core_rst_n() const { return (sync_ & 2) != 0; }
@@ -964,6 +1102,20 @@ class Bench {
     }
     const bool gamma_open_next = t->rst_n;
 
+    // data memory stand-in: the response comes 3 to 18 cycles after the transfer,
+    // both counted, and ready rises in the cycle after it
+    if (!t->rst_n) {
+      dmem_busy_ = false;
+    } else if (dmem_respond_) {
+      dmem_busy_ = false;
+    } else if (dmem_busy_) {
+      dmem_countdown_--;
+    } else if (dmem_transfer_) {
+      dmem_busy_ = true;
+      dmem_countdown_ = dmem_latency_low_ - 2 +
+                        static_cast<int>(rng_() % static_cast<uint32_t>(dmem_latency_high_ - dmem_latency_low_ + 1));
+    }
+
     const bool request_before = t->rst_n && !t->host_core_reset;
     t->clk = 1;
     context_->timeInc(1);
@@ -994,6 +1146,14 @@ class Bench {
 
     const Model::StepResult step = model_.step(inputs_, write, read, read_start);
 
+    if (write && write->dmem_requests != (step.dmem_request ? 1 : 0)) {
+      result_.fail("write 0x%05x: %d data memory requests, expected %d", write->address, write->dmem_requests,
+                   step.dmem_request ? 1 : 0);
+    }
+    if (read && read->dmem_requests != (step.dmem_request ? 1 : 0)) {
+      result_.fail("read 0x%05x: %d data memory requests, expected %d", read->address, read->dmem_requests,
+                   step.dmem_request ? 1 : 0);
+    }
     if (write) {
       if (t->s_axil_bresp != step.response) {
         result_.fail("write 0x%05x: bresp %d, expected %d", write->address, t->s_axil_bresp, step.response);
@@ -1080,6 +1240,16 @@ class Bench {
   uint64_t okay_count_ = 0;
   uint64_t slverr_count_ = 0;
 
+  bool dmem_busy_ = false;
+  bool dmem_respond_ = false;
+  bool dmem_transfer_ = false;
+  int dmem_countdown_ = 0;
+  int dmem_latency_low_ = 3;
+  int dmem_latency_high_ = 18;
+  uint32_t dmem_rdata_ = 0;
+  uint64_t dmem_requests_ = 0;
+  std::map<uint32_t, uint32_t> dmem_memory_;
+
   int sync_ = 0;
   bool core_halted_ = true;
   bool core_running_ = false;
@@ -1117,8 +1287,8 @@ void read_all(Bench& bench) {
 }
 
 uint32_t random_rw_offset(std::mt19937& rng) {
-  static const std::vector<uint32_t> kRw = {CTRL,      START_PC,   IRQ_ENABLE,    SCRATCH,  IN_FORMAT,
-                                            LINE_WIDTH, WFL_THRESHOLD, OUT_WIDTH, MOD_BASE, MOD_SIZE};
+  static const std::vector<uint32_t> kRw = {CTRL,       START_PC,      IRQ_ENABLE, SCRATCH,  IN_FORMAT, LINE_WIDTH,
+                                            WFL_THRESHOLD, OUT_WIDTH, MOD_BASE,   MOD_SIZE, FAA_ADDEND};
   if (rng() % 3 == 0) return 0x400 + (rng() % (32 * kCoefSets)) / 4 * 4;
   uint32_t offset = kRw[rng() % kRw.size()];
   return offset;
@@ -1178,17 +1348,10 @@ void case_unmapped(Bench& bench) {
     bench.queue_write(offset, rng(), 0xf);
     expected += 2;
   }
-  // data memory, atomic aliases and holes of the map
-  for (uint32_t base : {0x20000u, 0x3fffcu, 0x40000u, 0x40ffcu, 0x41000u, 0x41ffcu, 0x01000u, 0x0fffcu,
-                        0x18000u, 0x1fffcu, 0x42000u, 0x4fffcu, 0x50800u, 0xffffcu}) {
+  // holes of the map, next to every window
+  for (uint32_t base : {0x01000u, 0x0fffcu, 0x18000u, 0x1fffcu, 0x42000u, 0x4fffcu, 0x50800u, 0xffffcu}) {
     bench.queue_read(base);
     bench.queue_write(base, rng(), 0xf);
-    expected += 2;
-  }
-  for (int i = 0; i < 40; i++) {
-    const uint32_t address = 0x20000 + (rng() % 0x20000) / 4 * 4;
-    bench.queue_read(address);
-    bench.queue_write(address, rng(), random_strobe(rng));
     expected += 2;
   }
   read_all(bench);
@@ -1477,6 +1640,189 @@ void case_pixel(Bench& bench) {
   bench.run_until_idle();
 }
 
+uint32_t random_dmem_address(std::mt19937& rng) {
+  switch (rng() % 4) {
+    case 0:
+      return kDmemBase + (rng() % 0x20000) / 4 * 4;
+    case 1:
+      return kDmemBase + kSyncBase + (rng() % 64) * 4;
+    case 2:
+      return kTasBase + (rng() % 64) * 4;
+    default:
+      return kFaaBase + (rng() % 64) * 4;
+  }
+}
+
+// word reads and writes over the whole window, its edges and the synchronisation window
+void case_dmem_window(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().event_rate = 0.01;
+  auto& rng = bench.rng();
+  const uint64_t requests_before = bench.dmem_requests();
+  int expected_requests = 0;
+  for (uint32_t address : {kDmemBase, kDmemBase + 4, kDmemBase + 0x1effc, kDmemBase + kSyncBase, kDmemLimit - 3}) {
+    bench.queue_read(address);
+    bench.queue_write(address, rng(), 0xf);
+    bench.queue_read(address);
+    expected_requests += 3;
+  }
+  for (int i = 0; i < 300; i++) {
+    const uint32_t address = kDmemBase + (rng() % 0x20000) / 4 * 4;
+    bench.queue_write(address, rng(), 0xf);
+    bench.queue_read(rng() % 2 ? address : kDmemBase + (rng() % 0x20000) / 4 * 4);
+    expected_requests += 2;
+  }
+  // address bits [1:0] select nothing
+  for (int i = 0; i < 20; i++) {
+    const uint32_t address = kDmemBase + (rng() % 0x20000) / 4 * 4;
+    bench.queue_write(address | (rng() & 3), rng(), 0xf);
+    bench.queue_read(address | (rng() & 3));
+    expected_requests += 2;
+  }
+  bench.run_until_idle();
+  if (bench.dmem_requests() - requests_before != static_cast<uint64_t>(expected_requests)) {
+    bench.result().fail("%llu data memory requests, expected %d",
+                        (unsigned long long)(bench.dmem_requests() - requests_before), expected_requests);
+  }
+
+  // the fastest and the slowest answer the memory can give
+  for (int latency : {3, 18}) {
+    bench.set_dmem_latency(latency, latency);
+    bench.set_no_delay(true);
+    for (int i = 0; i < 20; i++) {
+      const uint32_t address = kDmemBase + kSyncBase + (rng() % 16) * 4;
+      bench.queue_write(address, rng(), 0xf);
+      bench.queue_read(address);
+    }
+    bench.run_until_idle();
+  }
+  bench.set_dmem_latency(3, 18);
+  bench.set_no_delay(false);
+}
+
+// a write without every byte strobe is refused and leaves the word alone
+void case_dmem_strobe(Bench& bench) {
+  bench.activity() = Activity();
+  auto& rng = bench.rng();
+  const uint64_t errors_before = bench.responses(kSlvErr);
+  const uint64_t requests_before = bench.dmem_requests();
+  int refused = 0;
+  for (uint8_t strobe = 0; strobe < 0xf; strobe++) {
+    const uint32_t address = kDmemBase + (rng() % 0x20000) / 4 * 4;
+    bench.queue_write(address, 0, 0xf);
+    bench.queue_write(address, rng(), strobe);
+    bench.queue_read(address);
+    refused++;
+  }
+  bench.run_until_idle();
+  if (bench.responses(kSlvErr) - errors_before != static_cast<uint64_t>(refused)) {
+    bench.result().fail("%llu SLVERR responses, expected %d",
+                        (unsigned long long)(bench.responses(kSlvErr) - errors_before), refused);
+  }
+  if (bench.dmem_requests() - requests_before != 30) bench.result().fail("a refused write reached the memory");
+}
+
+// test-and-set and fetch-and-add through the aliases, with the addend changing between them
+void case_dmem_atomics(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().event_rate = 0.01;
+  auto& rng = bench.rng();
+
+  // addend register, reset value and byte strobes
+  bench.queue_read(FAA_ADDEND);
+  bench.queue_write(FAA_ADDEND, 0x12345678, 0xf);
+  bench.queue_write(FAA_ADDEND, 0xffffffff, 0x5);
+  bench.queue_read(FAA_ADDEND);
+  bench.run_until_idle();
+
+  // every word of both aliases at the edges
+  for (uint32_t offset : {0u, 4u, 0xff8u, 0xffcu}) {
+    bench.queue_write(kDmemBase + kSyncBase + offset, rng(), 0xf);
+    bench.queue_read(kTasBase + offset);
+    bench.queue_read(kTasBase + offset);
+    bench.queue_read(kDmemBase + kSyncBase + offset);
+    bench.queue_write(FAA_ADDEND, rng(), 0xf);
+    bench.queue_read(kFaaBase + offset);
+    bench.queue_read(kFaaBase + offset);
+    bench.queue_read(kDmemBase + kSyncBase + offset);
+  }
+  bench.run_until_idle();
+
+  // fetch-and-add wraps modulo 2^32
+  bench.queue_write(kDmemBase + kSyncBase + 0x100, 0xfffffffe, 0xf);
+  bench.queue_write(FAA_ADDEND, 5, 0xf);
+  bench.queue_read(kFaaBase + 0x100);
+  bench.queue_read(kDmemBase + kSyncBase + 0x100);
+  bench.run_until_idle();
+
+  // writes to the aliases are refused
+  const uint64_t errors_before = bench.responses(kSlvErr);
+  const uint64_t requests_before = bench.dmem_requests();
+  for (int i = 0; i < 20; i++) {
+    const uint32_t offset = (rng() % 0x1000) / 4 * 4;
+    bench.queue_write((rng() % 2 ? kTasBase : kFaaBase) + offset, rng(), rng() % 2 ? 0xf : (rng() & 0xf));
+    bench.queue_read(kDmemBase + kSyncBase + offset);
+  }
+  bench.run_until_idle();
+  if (bench.responses(kSlvErr) - errors_before != 20) bench.result().fail("alias write answered OKAY");
+  if (bench.dmem_requests() - requests_before != 20) bench.result().fail("an alias write reached the memory");
+
+  // random mix over a few words
+  for (int i = 0; i < 400; i++) {
+    const uint32_t address = random_dmem_address(rng);
+    if (rng() % 4 == 0) bench.queue_write(FAA_ADDEND, rng(), random_strobe(rng));
+    if (rng() % 2) {
+      bench.queue_write(address, rng(), rng() % 4 ? 0xf : random_strobe(rng));
+    }
+    bench.queue_read(random_dmem_address(rng));
+  }
+  bench.run_until_idle();
+}
+
+// the host port stays open while the core is in its soft reset, and across run commands
+void case_dmem_core_reset(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().halt_rate = 0.05;
+  auto& rng = bench.rng();
+  bench.queue_write(CTRL, 0x4, 0xf);
+  for (int i = 0; i < 40; i++) {
+    const uint32_t address = random_dmem_address(rng);
+    bench.queue_write(address, rng(), 0xf);
+    bench.queue_read(address);
+  }
+  bench.queue_read(STATUS);
+  bench.queue_write(CTRL, 0x0, 0xf);
+  for (int i = 0; i < 40; i++) {
+    if (rng() % 4 == 0) bench.queue_write(CTRL, rng() % 2 ? 0x1 : 0x8, 0xf);
+    const uint32_t address = random_dmem_address(rng);
+    bench.queue_write(address, rng(), 0xf);
+    bench.queue_read(address);
+  }
+  bench.queue_write(CTRL, 0x0, 0xf);
+  bench.run_until_idle();
+}
+
+// system reset with data memory accesses in flight, then one in the first cycle after it
+void case_dmem_reset_in_traffic(Bench& bench) {
+  bench.activity() = Activity();
+  auto& rng = bench.rng();
+  for (int round = 0; round < 6; round++) {
+    for (int i = 0; i < 30; i++) {
+      bench.queue_write(random_dmem_address(rng), rng(), 0xf);
+      bench.queue_read(random_dmem_address(rng));
+    }
+    bench.run(20 + rng() % 60);
+    bench.system_reset(2 + rng() % 3);
+    bench.set_no_delay(true);
+    const uint32_t address = random_dmem_address(rng);
+    bench.queue_read(address);
+    bench.queue_write(kDmemBase + kSyncBase + 8, rng(), 0xf);
+    bench.queue_read(kFaaBase + 8);
+    bench.run_until_idle();
+    bench.set_no_delay(false);
+  }
+}
+
 void case_soak(Bench& bench) {
   bench.activity() = Activity();
   bench.activity().event_rate = 0.01;
@@ -1531,6 +1877,11 @@ int main(int argc, char** argv) {
       {"instruction memory around run commands", case_imem_with_runs},
       {"system reset in traffic", case_reset_in_traffic},
       {"pixel slot registers and gamma window", case_pixel},
+      {"data memory window", case_dmem_window},
+      {"data memory write strobes", case_dmem_strobe},
+      {"test-and-set and fetch-and-add aliases", case_dmem_atomics},
+      {"data memory in core reset", case_dmem_core_reset},
+      {"system reset in data memory traffic", case_dmem_reset_in_traffic},
       {"random soak", case_soak},
   };
 

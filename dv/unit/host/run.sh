@@ -8,6 +8,7 @@ sources=(
   rtl/fbd_pkg.sv
   rtl/host/fbd_axil_slave.sv
   rtl/host/fbd_host_imem.sv
+  rtl/host/fbd_host_dmem.sv
   rtl/host/fbd_host_regs.sv
   rtl/host/fbd_host.sv
   dv/sva/fbd_axil_checker.sv
