@@ -42,6 +42,7 @@ bool Model::csr_mapped(uint32_t offset) const {
   if (offset & 3) return false;
   if (offset <= CSR_SCRATCH) return true;
   if (offset >= CSR_IN_FORMAT && offset <= CSR_STREAM_STATUS) return true;
+  if (config_.has_data_memory && offset == CSR_HOST_FAA_ADDEND) return true;
   if (config_.has_pixel && (offset == CSR_GAMMA_CTRL || offset == CSR_GAMMA_STATUS || in_gamma_zero(offset) ||
                             offset == CSR_CHROMA_DOWN || offset == CSR_CHROMA_UP))
     return true;
@@ -86,6 +87,7 @@ uint32_t Model::csr_read(uint32_t offset, bool host) const {
     case CSR_GAMMA_STATUS: return static_cast<uint32_t>(pixel_.active_bank());
     case CSR_CHROMA_DOWN: return chroma_down_;
     case CSR_CHROMA_UP: return chroma_up_;
+    case CSR_HOST_FAA_ADDEND: return host_faa_addend_;
     default: return 0;
   }
 }
@@ -137,11 +139,17 @@ void Model::host_write(uint32_t offset, uint32_t value, uint32_t strobe) {
     return;
   }
 
+  // the data memory takes whole words only, and the atomic aliases are read-only
   if (config_.has_data_memory && offset >= HOST_DMEM_BASE && offset < HOST_DMEM_BASE + DMEM_BYTES) {
-    uint32_t address = (offset - HOST_DMEM_BASE) & ~3u;
-    for (int k = 0; k < 4; ++k) {
-      if (strobe & (1u << k)) dmem_[address + k] = static_cast<uint8_t>(value >> (8 * k));
+    if ((strobe & 0xf) != 0xf) {
+      host_error_ = true;
+      return;
     }
+    set_dmem_word(offset - HOST_DMEM_BASE, value);
+    return;
+  }
+  if (config_.has_data_memory && offset >= HOST_TAS_BASE && offset < HOST_FAA_BASE + SYNC_BYTES) {
+    host_error_ = true;
     return;
   }
 
@@ -199,6 +207,7 @@ void Model::host_write(uint32_t offset, uint32_t value, uint32_t strobe) {
       break;
     case CSR_CHROMA_DOWN: merge(chroma_down_, value, mask, 0xffffffffu); break;
     case CSR_CHROMA_UP: merge(chroma_up_, value, mask, CHROMA_UP_FIELD); break;
+    case CSR_HOST_FAA_ADDEND: merge(host_faa_addend_, value, mask, 0xffffffffu); break;
     default: host_error_ = true; break;
   }
 }
@@ -218,9 +227,14 @@ uint32_t Model::host_read(uint32_t offset) {
   }
 
   if (config_.has_data_memory && offset >= HOST_DMEM_BASE && offset < HOST_DMEM_BASE + DMEM_BYTES) {
-    uint32_t address = (offset - HOST_DMEM_BASE) & ~3u;
-    return static_cast<uint32_t>(dmem_[address]) | (static_cast<uint32_t>(dmem_[address + 1]) << 8) |
-           (static_cast<uint32_t>(dmem_[address + 2]) << 16) | (static_cast<uint32_t>(dmem_[address + 3]) << 24);
+    return dmem_word(offset - HOST_DMEM_BASE);
+  }
+  if (config_.has_data_memory && offset >= HOST_TAS_BASE && offset < HOST_FAA_BASE + SYNC_BYTES) {
+    bool add = offset >= HOST_FAA_BASE;
+    uint32_t address = SYNC_BASE + (offset - (add ? HOST_FAA_BASE : HOST_TAS_BASE));
+    uint32_t old = dmem_word(address);
+    set_dmem_word(address, add ? old + host_faa_addend_ : 1);
+    return old;
   }
 
   if (config_.has_pixel && offset >= HOST_GAMMA_BASE && offset < HOST_GAMMA_BASE + GAMMA_WINDOW_BYTES) return 0;
@@ -232,6 +246,17 @@ uint32_t Model::host_read(uint32_t offset) {
   uint32_t value = csr_read(offset, true);
   if (offset == CSR_CYCLE_LO) cycle_hi_latch_ = static_cast<uint32_t>(cycle_ >> 32);
   return value;
+}
+
+uint32_t Model::dmem_word(uint32_t address) const {
+  address &= (DMEM_BYTES - 1) & ~3u;
+  return static_cast<uint32_t>(dmem_[address]) | (static_cast<uint32_t>(dmem_[address + 1]) << 8) |
+         (static_cast<uint32_t>(dmem_[address + 2]) << 16) | (static_cast<uint32_t>(dmem_[address + 3]) << 24);
+}
+
+void Model::set_dmem_word(uint32_t address, uint32_t value) {
+  address &= (DMEM_BYTES - 1) & ~3u;
+  for (int k = 0; k < 4; ++k) dmem_[address + k] = static_cast<uint8_t>(value >> (8 * k));
 }
 
 }  // namespace fbd

@@ -169,6 +169,8 @@ void Model::run() {
 }
 
 void Model::core_reset() {
+  // a request already sent is finished by the data memory, only its response is dropped
+  if (access_ && config_.has_data_memory) complete_access(access_->end_cycle, false);
   halted_ = true;
   halting_ = false;
   waiting_ = false;
@@ -695,7 +697,7 @@ void Model::end_cycle(bool issued) {
   if (halting_) halt_now();
 }
 
-void Model::complete_access(uint64_t cycle) {
+void Model::complete_access(uint64_t cycle, bool deliver) {
   Access access = *access_;
   access_.reset();
   pending_.erase(std::remove_if(pending_.begin(), pending_.end(), [](const Pending &p) { return p.memory; }),
@@ -706,29 +708,25 @@ void Model::complete_access(uint64_t cycle) {
     return;
   }
 
-  auto read32 = [&](uint32_t address) {
-    return static_cast<uint32_t>(dmem_[address]) | (static_cast<uint32_t>(dmem_[address + 1]) << 8) |
-           (static_cast<uint32_t>(dmem_[address + 2]) << 16) | (static_cast<uint32_t>(dmem_[address + 3]) << 24);
-  };
-  auto write32 = [&](uint32_t address, uint32_t value) {
-    for (int k = 0; k < 4; ++k) dmem_[address + k] = static_cast<uint8_t>(value >> (8 * k));
+  auto deliver_scalar = [&](uint32_t value) {
+    if (deliver) apply({Port::SrfB, access.rd, value, {}, 0, true}, cycle);
   };
 
   switch (access.op) {
     case SOP_LW:
-    case SOP_LWS: apply({Port::SrfB, access.rd, read32(access.address), {}, 0, true}, cycle); break;
+    case SOP_LWS: deliver_scalar(dmem_word(access.address)); break;
     case SOP_SW:
-    case SOP_SWS: write32(access.address, access.data); break;
+    case SOP_SWS: set_dmem_word(access.address, access.data); break;
     case SOP_TAS: {
-      uint32_t old = read32(access.address);
-      write32(access.address, 1);
-      apply({Port::SrfB, access.rd, old, {}, 0, true}, cycle);
+      uint32_t old = dmem_word(access.address);
+      set_dmem_word(access.address, 1);
+      deliver_scalar(old);
       break;
     }
     case SOP_FAA: {
-      uint32_t old = read32(access.address);
-      write32(access.address, old + access.data);
-      apply({Port::SrfB, access.rd, old, {}, 0, true}, cycle);
+      uint32_t old = dmem_word(access.address);
+      set_dmem_word(access.address, old + access.data);
+      deliver_scalar(old);
       break;
     }
     case SOP_VLD: {
@@ -736,7 +734,7 @@ void Model::complete_access(uint64_t cycle) {
       for (int i = 0; i < lanes_; ++i) {
         value[i] = static_cast<uint16_t>(dmem_[access.address + 2 * i] | (dmem_[access.address + 2 * i + 1] << 8));
       }
-      apply({Port::VrfL, access.rd, 0, value, 0, true}, cycle);
+      if (deliver) apply({Port::VrfL, access.rd, 0, value, 0, true}, cycle);
       break;
     }
     case SOP_VST:

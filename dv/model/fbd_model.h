@@ -135,7 +135,7 @@ class Model {
   // cycle bookkeeping
   void schedule(Port port, int index, uint32_t scalar, std::vector<uint16_t> vector, int64_t due, bool memory);
   void end_cycle(bool issued);
-  void complete_access(uint64_t cycle);
+  void complete_access(uint64_t cycle, bool deliver = true);
   void apply(const Pending &write, uint64_t cycle);
   void raise(uint32_t cause, uint32_t pc);
   void halt_now();
@@ -152,6 +152,8 @@ class Model {
   int line_width() const;
   int components() const;
   void core_reset();
+  uint32_t dmem_word(uint32_t address) const;
+  void set_dmem_word(uint32_t address, uint32_t value);
 
   Config config_;
   int lanes_;
@@ -190,6 +192,7 @@ class Model {
   uint32_t mod_base_ = 0;
   uint32_t mod_size_ = 0;
   std::array<std::array<uint32_t, 5>, enc::COEF_SETS> coef_words_{};
+  uint32_t host_faa_addend_ = 0;
   bool core_reset_ = false;
   bool dma_reset_ = false;
   uint32_t chroma_down_ = 0;

@@ -339,11 +339,14 @@ void Trace::clear() {
   writes.clear();
   errors.clear();
   stall_by_cycle.clear();
+  kind_by_cycle.clear();
   port_stalls_ = stream_stalls_ = idle_cycles_ = 0;
 }
 
 void Trace::on_cycle(bool issue, uint32_t pc, int stall, bool error, int cause) {
+  if (kind_by_cycle.empty()) first_cycle = cycle;
   stall_by_cycle.push_back(static_cast<uint8_t>(issue ? 0 : stall));
+  kind_by_cycle.push_back(static_cast<uint8_t>(issue ? 0 : stall == 1 || stall == 2 ? stall : 3));
   if (issue) {
     if (stall != 0 && current_bench()) current_bench()->fail("trace_issue with a stall class other than none");
     IssueRecord record{pc, cycle, port_stalls_, stream_stalls_, idle_cycles_};
@@ -435,6 +438,7 @@ void Bench::fail(const std::string &message) {
 
 void Bench::tick(uint64_t count) {
   for (uint64_t step = 0; step < count; ++step) {
+    if (on_tick) on_tick();
     top_->rst_n = rst_n_;
     host.drive();
     source.drive();
@@ -545,6 +549,15 @@ void fbd_trace_cycle(svBit issue, int pc, int stall, svBit error, int cause) {
 
 void fbd_trace_scalar_write(int port, int index, int data) {
   if (current_bench()) current_bench()->trace.on_scalar_write(port, index, static_cast<uint32_t>(data));
+}
+
+void fbd_dmem_probe_cycle(svBit core_reset, svBit core_idle, svBit host_ready) {
+  fbd::tb::Bench *bench = current_bench();
+  if (!bench) return;
+  fbd::tb::Trace &trace = bench->trace;
+  if (core_reset && !trace.core_reset_level)
+    trace.core_resets.push_back(fbd::tb::CoreResetRecord{trace.cycle, core_idle == 0, host_ready == 0});
+  trace.core_reset_level = core_reset != 0;
 }
 
 void fbd_trace_vector_write(int port, int index, int lanes, const svBitVecVal *data) {

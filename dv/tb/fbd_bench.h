@@ -210,6 +210,13 @@ struct WriteRecord {
   std::vector<uint16_t> lanes;
 };
 
+// the arbiter's view at the first cycle of each core soft reset
+struct CoreResetRecord {
+  uint64_t cycle;
+  bool core_inside;
+  bool host_inside;
+};
+
 struct ErrorRecord {
   uint64_t cycle;
   int cause;
@@ -226,8 +233,13 @@ class Trace {
   std::vector<WriteRecord> writes;
   std::vector<ErrorRecord> errors;
   std::vector<uint8_t> stall_by_cycle;
+  // per cycle from first_cycle: 0 issue, 1 port stall, 2 stream stall, 3 idle
+  std::vector<uint8_t> kind_by_cycle;
+  uint64_t first_cycle = 0;
   std::function<void(const IssueRecord &)> on_issue;
   uint64_t cycle = 0;
+  std::vector<CoreResetRecord> core_resets;
+  bool core_reset_level = false;
 
  private:
   uint32_t port_stalls_ = 0;
@@ -255,6 +267,8 @@ class Bench {
   bool in_reset() const { return !rst_n_; }
   void power_on_reset(int cycles = 5);
   void set_watchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }
+  // called at the start of every cycle, for background traffic
+  std::function<void()> on_tick;
 
   void fail(const std::string &message);
   bool failed() const { return failures_ != 0; }

@@ -169,6 +169,7 @@ constexpr uint32_t CSR_OUT_WIDTH = 0x04c;
 constexpr uint32_t CSR_MOD_BASE = 0x050;
 constexpr uint32_t CSR_MOD_SIZE = 0x054;
 constexpr uint32_t CSR_STREAM_STATUS = 0x058;
+constexpr uint32_t CSR_HOST_FAA_ADDEND = 0x0f0;
 constexpr uint32_t CSR_COEF_BASE = 0x400;
 constexpr uint32_t COEF_SET_STRIDE = 32;
 constexpr uint32_t FBD_ID_VALUE = 0xfbd00100;

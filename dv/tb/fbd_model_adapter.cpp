@@ -11,7 +11,7 @@ Config model_config(const BuildConfig &config) {
   result.lanes = config.lanes;
   result.win_rows = config.win_rows;
   result.max_line = config.max_line;
-  result.has_data_memory = false;
+  result.has_data_memory = true;
   return result;
 }
 
@@ -22,6 +22,7 @@ bool is_wfl(const enc::Bundle &bundle) { return enc::field(enc::scalar_slot(bund
 Expected run_model(const Scenario &scenario, const BuildConfig &config) {
   Model model(model_config(config));
   for (const auto &write : scenario.setup) model.host_write(write.first, write.second);
+  for (const auto &word : scenario.model_memory) model.host_write(enc::HOST_DMEM_BASE + word.first, word.second);
   for (size_t index = 0; index < scenario.program.size(); ++index)
     model.write_bundle(static_cast<uint32_t>(index), scenario.program[index]);
   for (const StreamBeat &beat : scenario.input) {
@@ -66,6 +67,7 @@ Expected run_model(const Scenario &scenario, const BuildConfig &config) {
     converted.user = beat.user;
     expected.output.push_back(converted);
   }
+  for (uint32_t address : scenario.memory_reads) expected.memory.push_back(model.host_read(enc::HOST_DMEM_BASE + address));
   expected.cause = model.cause();
   expected.error_pc = model.error_pc();
   return expected;

@@ -41,6 +41,72 @@ bool same_value(const WriteRecord &a, const WriteRecord &b) {
   return a.lanes == b.lanes;
 }
 
+void report(Bench &bench, const Scenario &scenario, const std::string &item, const std::string &expected,
+            const std::string &seen) {
+  bench.fail("program " + scenario.name + " seed " + std::to_string(bench.seed()) + ": first difference in " + item +
+             "\n    expected " + expected + "\n    seen     " + seen);
+}
+
+int load_latency(uint32_t op) {
+  switch (op) {
+    case enc::SOP_LW:
+    case enc::SOP_VLD: return enc::L_LD;
+    case enc::SOP_LWS: return enc::L_LDS;
+    case enc::SOP_TAS:
+    case enc::SOP_FAA: return enc::L_AT;
+    default: return 0;
+  }
+}
+
+// The latency counter runs in issue and port-stall cycles and freezes in stream stalls. An access whose
+// interval meets an idle cycle (after a halt) is left out, because the trace no longer shows its counter.
+void check_latency(Bench &bench, const Scenario &scenario, const Observed &observed, uint32_t cause) {
+  size_t checked = 0;
+  for (const IssueRecord &issue : observed.issues) {
+    if (issue.pc >= scenario.program.size()) continue;
+    uint64_t slot = enc::scalar_slot(scenario.program[issue.pc]);
+    uint32_t op = static_cast<uint32_t>(enc::field(slot, 42, 6));
+    int latency = load_latency(op);
+    if (!latency) continue;
+    int port = op == enc::SOP_VLD ? PORT_VRF_L : PORT_SRF_B;
+    int index = static_cast<int>(enc::field(slot, 37, 5)) & (op == enc::SOP_VLD ? 0x1f : 0xf);
+
+    uint64_t due = issue.cycle;
+    int counted = 0;
+    bool traced = true;
+    for (uint64_t cycle = issue.cycle;; ++cycle) {
+      uint64_t position = cycle - observed.first_cycle;
+      if (position >= observed.kind_by_cycle.size() || observed.kind_by_cycle[position] == 3) {
+        traced = false;
+        break;
+      }
+      if (observed.kind_by_cycle[position] != 2 && ++counted == latency) {
+        due = cycle;
+        break;
+      }
+    }
+    if (!traced) continue;
+    const WriteRecord *found = nullptr;
+    for (const WriteRecord &write : observed.writes) {
+      if (write.port == port && write.index == index && write.cycle > issue.cycle) {
+        found = &write;
+        break;
+      }
+    }
+    // a faulting access writes nothing, which the register comparison already covers
+    if (!found && cause != 0) continue;
+    ++checked;
+    if (!found || found->cycle != due) {
+      report(bench, scenario, "latency of the access at pc " + std::to_string(issue.pc) + " issued in cycle " +
+                                  std::to_string(issue.cycle),
+             "write in cycle " + std::to_string(due),
+             found ? "write in cycle " + std::to_string(found->cycle) : std::string("no write"));
+      return;
+    }
+  }
+  if (checked == 0) report(bench, scenario, "latency check", "at least one load checked", "none");
+}
+
 using RegisterKey = std::pair<int, int>;
 
 std::map<RegisterKey, std::vector<const WriteRecord *>> by_register(const std::vector<WriteRecord> &writes) {
@@ -52,11 +118,6 @@ std::map<RegisterKey, std::vector<const WriteRecord *>> by_register(const std::v
   return result;
 }
 
-void report(Bench &bench, const Scenario &scenario, const std::string &item, const std::string &expected,
-            const std::string &seen) {
-  bench.fail("program " + scenario.name + " seed " + std::to_string(bench.seed()) + ": first difference in " + item +
-             "\n    expected " + expected + "\n    seen     " + seen);
-}
 
 }  // namespace
 
@@ -121,6 +182,7 @@ Observed run_rtl(Bench &bench, const Scenario &scenario) {
   observed.line_cycles_after_halt = bench.host.read(enc::CSR_LINE_CYCLES);
   observed.cause = bench.host.read(enc::CSR_CAUSE);
   observed.error_pc = bench.host.read(enc::CSR_ERROR_PC);
+  for (uint32_t address : scenario.memory_reads) observed.memory.push_back(bench.host.read(enc::HOST_DMEM_BASE + address));
 
   // drain the output FIFO into the sink
   bench.tick_until(
@@ -132,6 +194,8 @@ Observed run_rtl(Bench &bench, const Scenario &scenario) {
 
   observed.issues = bench.trace.issues;
   observed.writes = bench.trace.writes;
+  observed.first_cycle = bench.trace.first_cycle;
+  observed.kind_by_cycle = bench.trace.kind_by_cycle;
   for (const ReceivedBeat &beat : bench.sink.beats()) observed.output.push_back(beat.beat);
   for (const HostOpPtr &read : line_reads) observed.line_cycles.push_back(read->read_data);
 
@@ -212,6 +276,20 @@ bool compare(Bench &bench, const Scenario &scenario, const Expected &expected, c
   if (expected.output.size() != observed.output.size())
     report(bench, scenario, "number of output beats", std::to_string(expected.output.size()),
            std::to_string(observed.output.size()));
+
+  if (expected.memory.size() != observed.memory.size()) {
+    report(bench, scenario, "number of memory words", std::to_string(expected.memory.size()),
+           std::to_string(observed.memory.size()));
+  } else {
+    for (size_t index = 0; index < expected.memory.size(); ++index) {
+      if (expected.memory[index] != observed.memory[index]) {
+        report(bench, scenario, "data-memory word " + hex(scenario.memory_reads[index]) + " after the halt",
+               hex(expected.memory[index]), hex(observed.memory[index]));
+        break;
+      }
+    }
+  }
+  if (scenario.check_access_latency) check_latency(bench, scenario, observed, expected.cause);
 
   if (expected.cause != observed.cause)
     report(bench, scenario, "CAUSE", std::to_string(expected.cause), std::to_string(observed.cause));

@@ -20,6 +20,12 @@ struct Scenario {
   std::vector<StreamBeat> input;
   uint64_t cycle_limit = 200000;
   bool check_line_cycles = false;
+  // data-memory words the RTL already holds, given to the model before the run
+  std::vector<std::pair<uint32_t, uint32_t>> model_memory;
+  // data-memory byte addresses read by the host after the halt and compared with the model
+  std::vector<uint32_t> memory_reads;
+  // every load, tas and faa must write its register exactly at its fixed latency
+  bool check_access_latency = false;
   // for tests that load the program and start the core themselves
   bool preloaded = false;
   std::function<void(Bench &)> launch;
@@ -35,6 +41,7 @@ struct Expected {
   uint32_t error_pc = 0;
   std::vector<uint32_t> line_cycles;
   uint32_t line_cycles_after_halt = 0;
+  std::vector<uint32_t> memory;
 };
 
 struct Observed {
@@ -47,6 +54,9 @@ struct Observed {
   uint32_t line_cycles_after_halt = 0;
   // true where no stream stall or idle cycle fell between a wfl release and the next wfl
   std::vector<bool> line_contract;
+  std::vector<uint32_t> memory;
+  uint64_t first_cycle = 0;
+  std::vector<uint8_t> kind_by_cycle;
 };
 
 // the reference model side, kept in one file so that only it depends on the model's interface

@@ -75,3 +75,24 @@ module fbd_trace_probe
 endmodule
 
 bind fbd_top fbd_trace_probe #(.LANES(LANES)) u_trace_probe (.*);
+
+module fbd_dmem_probe (
+    input logic clk,
+    input logic host_dmem_core_reset,
+    input logic dmem_host_core_idle,
+    input logic dmem_host_req_ready
+);
+
+  import "DPI-C" function void fbd_dmem_probe_cycle(
+    input bit core_reset,
+    input bit core_idle,
+    input bit host_ready
+  );
+
+  always @(posedge clk) begin
+    fbd_dmem_probe_cycle(host_dmem_core_reset, dmem_host_core_idle, dmem_host_req_ready);
+  end
+
+endmodule
+
+bind fbd_dmem fbd_dmem_probe u_dmem_probe (.*);

@@ -60,12 +60,56 @@ void atomics() {
   expect_eq(b.model.cause(), CAUSE_NONE, "atomics no error");
 }
 
+void host_windows() {
+  Bench b(with_memory());
+  fbd::Model &m = b.model;
+  expect_eq(m.host_read(CSR_HOST_FAA_ADDEND), 0u, "addend resets to 0");
+  check(!m.host_error(), "addend mapped with the data memory");
+  m.host_write(HOST_DMEM_BASE + SYNC_BASE + 8, 40);
+  m.host_write(CSR_HOST_FAA_ADDEND, 3);
+  expect_eq(m.host_read(HOST_FAA_BASE + 8), 40u, "host faa returns the old word");
+  expect_eq(m.host_read(HOST_DMEM_BASE + SYNC_BASE + 8), 43u, "host faa adds the addend");
+  expect_eq(m.host_read(HOST_TAS_BASE + 8), 43u, "host tas returns the old word");
+  expect_eq(m.host_read(HOST_DMEM_BASE + SYNC_BASE + 8), 1u, "host tas writes 1");
+  m.host_write(HOST_TAS_BASE + 8, 7);
+  check(m.host_error(), "write to the tas alias refused");
+  m.host_write(HOST_FAA_BASE + 0xffc, 7);
+  check(m.host_error(), "write to the faa alias refused");
+  m.host_write(HOST_DMEM_BASE + 0x100, 0x11223344);
+  m.host_write(HOST_DMEM_BASE + 0x100, 0xffffffff, 0x3);
+  check(m.host_error(), "partial write to the data memory refused");
+  expect_eq(m.host_read(HOST_DMEM_BASE + 0x100), 0x11223344u, "refused write has no effect");
+
+  Bench without;
+  without.model.host_read(CSR_HOST_FAA_ADDEND);
+  check(without.model.host_error(), "addend unmapped without the data memory");
+  without.model.host_read(HOST_TAS_BASE);
+  check(without.model.host_error(), "tas alias unmapped without the data memory");
+}
+
+// a store whose response is dropped by a core soft reset still reaches the memory
+void core_reset_store() {
+  Bench b(with_memory());
+  b.put(0, s_li(2, 0x300));
+  b.put(1, s_li(3, 0x77));
+  b.put(2, s_sw(3, 2));
+  b.put(20, s_halt());
+  b.model.host_write(CSR_START_PC, 0);
+  b.model.run();
+  for (int cycle = 0; cycle < 4; ++cycle) b.model.step();
+  b.model.host_write(CSR_CTRL, 1u << CTRL_CORE_RESET);
+  b.model.host_write(CSR_CTRL, 0);
+  expect_eq(b.model.host_read(HOST_DMEM_BASE + 0x300), 0x77u, "store finished across a core reset");
+}
+
 }  // namespace
 
 void test_memory() {
   store_then_load();
   vector_round_trip();
   atomics();
+  host_windows();
+  core_reset_store();
 }
 
 }  // namespace selftest

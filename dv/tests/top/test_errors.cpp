@@ -308,21 +308,40 @@ TOP_TEST(error_fetch_range) {
   }
 }
 
-// every data-memory access ends in BOUND while the data memory is not built
+// With the data memory in place no access ends in BOUND. Each case checks the data and the fixed latency.
 TOP_TEST(error_bound) {
+  uint32_t vbytes = 2 * static_cast<uint32_t>(bench.config().lanes);
+  auto memory_case = [&](const std::string &name, const Program &program, std::vector<uint32_t> words, bool load) {
+    Scenario scenario = make_scenario(name, program);
+    int coef[5] = {3, -2, 1, 0, 0};
+    add_coef_set(scenario, 0, coef, 0, 0, -32768, 32767);
+    for (uint32_t address : words) {
+      scenario.setup.push_back({HOST_DMEM_BASE + address, static_cast<uint32_t>(bench.rng()())});
+      scenario.memory_reads.push_back(address);
+    }
+    scenario.check_access_latency = load;
+    tb::run_and_compare(bench, scenario);
+  };
+  auto span = [](uint32_t first, uint32_t bytes) {
+    std::vector<uint32_t> words;
+    for (uint32_t offset = 0; offset < bytes; offset += 4) words.push_back(first + offset);
+    return words;
+  };
+
   struct Case {
     const char *name;
     uint64_t scalar;
     uint32_t base;
+    std::vector<uint32_t> words;
   } cases[] = {
-      {"bound_lw", s_lw(8, 9, 4), 0x100},
-      {"bound_sw", s_sw(3, 9, 8), 0x100},
-      {"bound_vld_postinc", s_vld(13, 9, 64, AMODE_POSTINC), 0x1000},
-      {"bound_vst", s_vst(1, 9, 0), 0x1000},
-      {"bound_lws", s_lws(8, 9, 4), SYNC_BASE},
-      {"bound_sws", s_sws(3, 9, 8), SYNC_BASE},
-      {"bound_tas", s_tas(8, 9, 12), SYNC_BASE},
-      {"bound_faa", s_faa(8, 9, 3, 16), SYNC_BASE},
+      {"bound_lw", s_lw(8, 9, 4), 0x100, {0x104}},
+      {"bound_sw", s_sw(3, 9, 8), 0x100, {0x108}},
+      {"bound_vld_postinc", s_vld(13, 9, 64, AMODE_POSTINC), 0x1000, span(0x1000, vbytes)},
+      {"bound_vst", s_vst(1, 9, 0), 0x1000, span(0x1000, vbytes)},
+      {"bound_lws", s_lws(8, 9, 4), SYNC_BASE, {SYNC_BASE + 4}},
+      {"bound_sws", s_sws(3, 9, 8), SYNC_BASE, {SYNC_BASE + 8}},
+      {"bound_tas", s_tas(8, 9, 12), SYNC_BASE, {SYNC_BASE + 12}},
+      {"bound_faa", s_faa(8, 9, 3, 16), SYNC_BASE, {SYNC_BASE + 16}},
   };
   for (const Case &item : cases) {
     Program program;
@@ -331,7 +350,8 @@ TOP_TEST(error_bound) {
     program.add(item.scalar);
     for (int index = 0; index < 24; ++index) program.add(s_addi(6, 6, index), v_add(12, 11, 1));
     epilogue(program);
-    run_case(bench, item.name, program);
+    uint32_t op = static_cast<uint32_t>(field(item.scalar, 42, 6));
+    memory_case(item.name, program, item.words, op != SOP_SW && op != SOP_VST && op != SOP_SWS);
   }
 
   // a second access waits for the port interval of the first
@@ -342,7 +362,7 @@ TOP_TEST(error_bound) {
   program.add(s_sw(3, 9, 4));
   for (int index = 0; index < 24; ++index) program.add(s_addi(6, 6, index));
   epilogue(program);
-  run_case(bench, "bound_port_stall", program);
+  memory_case("bound_port_stall", program, {0x200, 0x204}, false);
 }
 
 }  // namespace top

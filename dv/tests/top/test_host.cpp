@@ -14,6 +14,7 @@ Config model_config(const tb::BuildConfig &config) {
   result.lanes = config.lanes;
   result.win_rows = config.win_rows;
   result.max_line = config.max_line;
+  result.has_data_memory = true;
   return result;
 }
 
@@ -146,14 +147,25 @@ TOP_TEST(register_access) {
 
   for (uint32_t offset = 0; offset < 0x100; offset += 4) check_read(offset);
   for (uint32_t offset = 0x400; offset < 0x600; offset += 4) check_read(offset);
-  for (uint32_t offset : {0x3fcu, 0x600u, 0x604u, 0x800u, 0xffcu, 0x1000u, 0x8000u, 0x18000u, 0x20000u, 0x3fffcu,
-                          0x40000u, 0x41000u, 0x60000u, 0xffffcu})
+  for (uint32_t offset : {0x3fcu, 0x600u, 0x604u, 0x800u, 0xffcu, 0x1000u, 0x8000u, 0x18000u, 0x42000u, 0x4fffcu,
+                          0x60000u, 0xffffcu})
     bench.host.read(offset, Response::SlvErr);
+
+  // data memory and its aliases, written before they are read because the memory is not reset
+  for (uint32_t offset : {0x20000u, 0x3effcu, 0x3f000u, 0x3f004u, 0x3fffcu}) {
+    check_write(offset, static_cast<uint32_t>(bench.rng()()), 0xf);
+    check_read(offset);
+  }
+  check_write(0x20000, 0xffffffff, static_cast<uint8_t>(1 + bench.random(14)));
+  check_read(0x20000);
+  check_write(CSR_HOST_FAA_ADDEND, 0x01020304, 0x5);
+  for (uint32_t offset : {0x40000u, 0x41000u, 0x41004u, 0x40004u, 0x41ffcu, 0x40ffcu}) check_read(offset);
+  for (uint32_t offset : {0x3f000u, 0x3f004u, 0x3fffcu}) check_read(offset);
   for (uint32_t offset : {0x50000u, 0x507fcu}) check_read(offset);
 
   const uint32_t writable[] = {CSR_START_PC,   CSR_IRQ_ENABLE, CSR_SCRATCH,  CSR_IN_FORMAT,
                                CSR_LINE_WIDTH, CSR_WFL_THRESHOLD, CSR_OUT_WIDTH, CSR_MOD_BASE,
-                               CSR_MOD_SIZE,   CSR_ERROR_STATUS, CSR_IRQ_STATUS};
+                               CSR_MOD_SIZE,   CSR_ERROR_STATUS, CSR_IRQ_STATUS, CSR_HOST_FAA_ADDEND};
   for (int round = 0; round < 4; ++round) {
     for (uint32_t offset : writable) {
       uint8_t strobe = round == 0 ? 0xf : static_cast<uint8_t>(bench.random(16));
@@ -170,8 +182,10 @@ TOP_TEST(register_access) {
   // read-only and unmapped writes leave everything unchanged
   for (uint32_t offset : {CSR_ID, CSR_PARAMS, CSR_STATUS, CSR_PC, CSR_CAUSE, CSR_ERROR_PC, CSR_CYCLE_LO,
                           CSR_CYCLE_HI, CSR_LINE_CYCLES, CSR_STREAM_STATUS, 0x03cu, 0x080u, 0x0c0u, 0x0e0u,
-                          0x0f0u, 0x600u, 0x20000u, 0x40000u, 0x50000u})
+                          0x0f4u, 0x600u, 0x40000u, 0x41ffcu, 0x50000u})
     check_write(offset, 0xffffffff, 0xf);
+  check_read(0x3f000);
+  check_read(0x3fffc);
   for (uint32_t offset = 0; offset < 0x60; offset += 4) check_read(offset);
 
   // CYCLE_HI holds what the last CYCLE_LO read latched

@@ -86,7 +86,8 @@ TOP_TEST(port_interval_streams) {
     program.add(s_li(3, 77));
     program.add(s_wff());
     program.add(s_wfl());
-    program.nops(12);
+    program.add(s_li(6, 0));
+    program.nops(11);
     program.add(s_pop(1));
     program.nops(3);
     program.add(s_adv(1, ADV_FIRST));
@@ -103,6 +104,9 @@ TOP_TEST(port_interval_streams) {
 
     Scenario scenario = make_scenario(load ? "port_interval_load" : "port_interval_store", program);
     scenario.setup = one_component(4 * lanes, lanes / 2);
+    scenario.setup.push_back({HOST_DMEM_BASE + 0x100, 0x13579bdf});
+    scenario.memory_reads = {0x100};
+    scenario.check_access_latency = load;
     scenario.input = tb::make_lines(random_lines(bench, 1, 4 * lanes, 16), 1, true);
     bool same = false;
     tb::Observed observed = tb::run_and_compare_observed(bench, scenario, &same);
