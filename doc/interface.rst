@@ -115,8 +115,8 @@ The slave takes one write (address and data, in either order or together) and on
 each with ``OKAY`` or ``SLVERR``. ``wstrb`` is honoured on registers, and a register write with ``wstrb`` not all
 ones writes only the enabled bytes. A read and a write may be outstanding together, and the order in which they
 take effect is free. An access to an unmapped address returns ``SLVERR`` and has no effect, as does a write to a
-read-only register. Address bits [1:0] are ignored. An access takes effect in the cycle before its response
-(``bvalid`` or ``rvalid``) rises, and a run or halt command reaches the core in the cycle ``bvalid`` rises.
+read-only register. Address bits [1:0] are ignored. A register or instruction memory access takes effect in the cycle
+before its response (``bvalid`` or ``rvalid``) rises, and a run or halt command reaches the core in the cycle ``bvalid`` rises.
 
 .. list-table:: Address map
    :header-rows: 1
@@ -132,16 +132,29 @@ read-only register. Address bits [1:0] are ignored. An access takes effect in th
      - instruction memory, while the core is halted
    * - 0x20000 to 0x3ffff
      - 128 KB
-     - data memory (not part of this release: ``SLVERR``)
+     - data memory, 32-bit words
    * - 0x40000 to 0x40fff
      - 4 KB
-     - test-and-set alias of the synchronisation window (not part of this release: ``SLVERR``)
+     - test-and-set alias of the synchronisation window, read only
    * - 0x41000 to 0x41fff
      - 4 KB
-     - fetch-and-add alias of the synchronisation window (not part of this release: ``SLVERR``)
+     - fetch-and-add alias of the synchronisation window, read only
    * - 0x50000 to 0x507ff
      - 2 KB
      - gamma shadow bank, write-only (reads return 0), see :doc:`pixel`
+
+Data memory windows
+~~~~~~~~~~~~~~~~~~~
+
+Byte ``a`` of the data memory is at host address ``0x20000 + a``, and the host reaches it one 32-bit word at a
+time. A write must have ``wstrb`` all ones, because the memory has no byte mask, and otherwise answers ``SLVERR``
+with no effect. A read of word ``w`` of the synchronisation window through the test-and-set alias
+(``0x40000 + 4w``) performs test-and-set on it and returns the old word, and a read through the fetch-and-add
+alias (``0x41000 + 4w``) adds ``HOST_FAA_ADDEND`` and returns the old word. A write to either alias answers
+``SLVERR`` with no effect. A data-memory access takes effect in its grant cycle, and its response rises ``L``
+cycles later than that of a register access, where ``L`` is its arbiter latency in :doc:`dmem` (3 for a write, 4
+for a read and 6 for an atomic when nothing competes, and at most the derived bound). Access is allowed while the
+core runs and while it is in its soft reset. The order of host and core accesses to one word is given in :doc:`dmem`.
 
 Instruction memory window
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -304,6 +317,12 @@ written, and ``W1S`` bits act once and read as 0. The column Core says whether `
      - no
      - 0
      - [6:0] input FIFO beats, [12:8] output FIFO beats
+   * - 0x0f0
+     - ``HOST_FAA_ADDEND``
+     - RW
+     - no
+     - 0
+     - addend of the host's fetch-and-add alias
    * - 0x400 + 32 s
      - ``COEF[s]`` word 0
      - RW
@@ -339,8 +358,7 @@ The gamma and chroma registers at 0x0c0 to 0x0e4 are listed in :doc:`pixel`. Coe
 to 15. Words 5 to 7 of each set read as 0 and ignore writes, with ``OKAY``.
 ``LINE_CYCLES`` counts modulo 2\ :sup:`32`, and ``STREAM_STATUS[12:8]`` does not count the beat held in the output
 register. The DMA
-registers (0x080 to 0x094) and the host fetch-and-add addend (0x0f0) are reserved for units that are not part of
-this release and are unmapped.
+registers (0x080 to 0x094) are reserved for the DMA engine, which is not part of this release, and are unmapped.
 
 Meeting requests
 ----------------
@@ -378,8 +396,10 @@ Resets
 core soft reset (``CTRL.CORE_RESET`` held at 1) resets the sequencer, the three slots, the window, both stream
 FIFOs and the stream units' line state, but not the control registers, the host interface or the output
 register. While it is held, ``s_axis_tready`` is low, the core is halted and a run command is ignored. When it is
-released, ``STATUS.CORE_RESET`` clears once nothing of the core remains in the data memory (always at once in
-this release) and the core accepts a run command in the next cycle. The DMA soft reset bit is stored but has no
+released, ``STATUS.CORE_RESET`` stays 1 and a run command is ignored until the data memory holds no request and
+no table entry of the load-store port, so that the first access after the reset meets its bound. The core leaves
+its reset two cycles after the later of the cycle in which ``bvalid`` of the clearing write rises and the cycle
+after the data memory reports the load-store port idle, and it accepts a run command in the next cycle. The DMA soft reset bit is stored but has no
 other effect in this release. When the DMA engine is built, its soft reset starts a drain run by counters that
 only ``rst_n`` resets: no new AR or AW is issued, ``rready`` and ``bready`` stay high and the data is discarded,
 every AR, AW and W already offered stays unchanged until its handshake, and the remaining W beats of every

@@ -13,7 +13,7 @@ signals are ``LANES * 16`` bits wide, lane 0 in the low bits. Types come from ``
                                     |           fbd_vector <--> fbd_window             |
                                     +---------------------------------------------------+
                                          |push                         | data-memory port
-                           fbd_stream_out -> m_axis        (fbd_dmem, not in this release)
+                           fbd_stream_out -> m_axis        fbd_dmem (host and DMA ports too)
    s_axil -> fbd_host (registers, coefficient sets, instruction memory window, irq)
 
 Resets
@@ -21,7 +21,9 @@ Resets
 
 ``fbd_top`` passes ``rst_n`` through ``fbd_reset_sync`` to get ``system_rst_n``. The core reset
 ``core_rst_n`` is the output of a second synchronizer whose input is ``system_rst_n`` and not
-``CTRL.CORE_RESET``. ``fbd_fetch``, ``fbd_scalar``, ``fbd_vector``, ``fbd_window``, ``fbd_stream_in`` and the
+``CTRL.CORE_RESET``, held low after ``CTRL.CORE_RESET`` clears until a registered copy of ``dmem_host_core_idle`` is high, so that
+only flops drive the synchronizer's asynchronous input. ``fbd_dmem`` is reset by ``system_rst_n`` and learns of the core and DMA soft resets
+through ``host_dmem_core_reset`` and ``host_dmem_dma_reset``. ``fbd_fetch``, ``fbd_scalar``, ``fbd_vector``, ``fbd_window``, ``fbd_stream_in`` and the
 FIFO of ``fbd_stream_out`` use ``core_rst_n``. ``fbd_host`` and the output register of ``fbd_stream_out`` use
 ``system_rst_n``.
 
@@ -425,7 +427,9 @@ Signals ``s_axil_*`` and ``irq`` as at the top. Out: ``host_core_reset`` (``CTRL
 ``host_stream_in_components``, ``host_stream_in_line_width``, ``host_stream_in_wfl_threshold``,
 ``host_stream_out_width``, and the instruction memory access ``host_fetch_imem_*``. In: ``core_rst_n`` (to
 report the reset in progress), the ``scalar_host_*`` status and CSR signals, ``stream_in_host_*``,
-``stream_out_host_fifo_count`` and ``fetch_host_imem_*``. ``host_scalar_run`` is only pulsed while
+``stream_out_host_fifo_count`` and ``fetch_host_imem_*``. Toward the data memory: out ``host_dma_reset``
+(``CTRL.DMA_RESET``), ``host_dmem_req_valid`` and ``host_dmem_req``, in ``dmem_host_req_ready``,
+``dmem_host_rsp_valid`` and ``dmem_host_rsp``. The data-memory window logic sits in ``fbd_host_dmem``. ``host_scalar_run`` is only pulsed while
 ``scalar_host_halted`` is set and ``core_rst_n`` is high.
 
 Trace

@@ -180,8 +180,8 @@ counter ends, and it then issues in the next cycle, so its bundle sees the previ
 pushes and window advances do not use the port and issue during its interval. Data that the memory returns early
 is held in the port. A response that has not arrived when the counter ends is a ``BOUND`` error.
 
-The data memory is not part of this release. Every data-memory access is therefore accepted by the port and
-ends in ``BOUND`` when its counter ends, with no register written.
+The data memory is specified in :doc:`dmem`. Its arbiter answers every access within the bound derived there,
+so a program never meets ``BOUND`` on this design. The error remains the port's check of that contract.
 
 Write ports and conflicts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
