@@ -39,6 +39,10 @@ model:
 clean:
 	rm -rf $(BUILD)
 
+.PHONY: mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+
 define newline
 
 

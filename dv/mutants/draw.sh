@@ -20,6 +20,11 @@ mkdir -p "$work"
 python3 dv/mutants/mutate.py tree --revision HEAD --tree "$work/tree"
 python3 dv/mutants/mutate.py pool --tree "$work/tree" >"$work/pool.tsv"
 
+# rows follow lines that moved, and leave when their line is gone
+if [ -e "$table" ]; then
+  python3 dv/mutants/mutate.py relocate --tree "$work/tree" --table "$table"
+fi
+
 # one shuffle per class, and one operator start per row id
 grep -P '^control\t' "$work/pool.tsv" | shuf --random-source="$seed" >"$work/control.tsv"
 grep -P '^datapath\t' "$work/pool.tsv" | shuf --random-source="$seed" >"$work/datapath.tsv"

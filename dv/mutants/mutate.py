@@ -730,7 +730,14 @@ def command_pool(arguments):
 def command_draw(arguments):
     table = read_table(arguments.table)
     taken = {(row["file"], row["line"]) for row in table}
-    next_id = max([int(row["id"]) for row in table], default=0) + 1
+    # ids of rows that left are never given again
+    committed = subprocess.run(
+        ["git", "-C", ROOT, "show", f"HEAD:{os.path.relpath(os.path.abspath(arguments.table), ROOT)}"],
+        capture_output=True,
+        text=True,
+    ).stdout
+    committed_ids = [int(row["id"]) for row in csv.DictReader(committed.splitlines())] if committed else []
+    next_id = max([int(row["id"]) for row in table] + committed_ids, default=0) + 1
     with open(arguments.starts, encoding="utf-8") as handle:
         starts = [int(line) for line in handle if line.strip()]
 
@@ -806,6 +813,30 @@ def command_draw(arguments):
     return 0
 
 
+def command_relocate(arguments):
+    tree = os.path.abspath(arguments.tree)
+    kept = []
+    for row in read_table(arguments.table):
+        with open(os.path.join(tree, row["file"]), encoding="utf-8") as handle:
+            lines = handle.read().split("\n")
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            kept.append(row)
+            continue
+        found = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+        if not found:
+            print(f"row {row['id']}: line gone from {row['file']}, row removed", file=sys.stderr)
+            continue
+        if len(found) == 1:
+            print(f"row {row['id']}: {row['file']} line {number} moved to {found[0]}", file=sys.stderr)
+            row["line"] = str(found[0])
+        else:
+            print(f"row {row['id']}: {row['file']} line {number} moved, {len(found)} matches, left as is", file=sys.stderr)
+        kept.append(row)
+    write_table(arguments.table, kept)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
@@ -814,6 +845,9 @@ def main():
     tree.add_argument("--tree", required=True)
     pool = commands.add_parser("pool")
     pool.add_argument("--tree", required=True)
+    relocate = commands.add_parser("relocate")
+    relocate.add_argument("--tree", required=True)
+    relocate.add_argument("--table", required=True)
     draw = commands.add_parser("draw")
     draw.add_argument("--control", required=True)
     draw.add_argument("--datapath", required=True)
@@ -827,6 +861,8 @@ def main():
         return command_tree(arguments)
     if arguments.command == "pool":
         return command_pool(arguments)
+    if arguments.command == "relocate":
+        return command_relocate(arguments)
     return command_draw(arguments)
 
 

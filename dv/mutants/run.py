@@ -1,0 +1,245 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import csv
+import glob
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import mutate  # noqa: E402
+
+ROOT = mutate.ROOT
+TIME_LIMIT_SECONDS = 1800
+MAX_WAIVERS = 2
+
+# a check, an assertion or a testbench watchdog stopped the test
+KILL_PATTERNS = [
+    re.compile(pattern, re.MULTILINE)
+    for pattern in (
+        r"Assertion failed",
+        r"assertion failures reported",
+        r"%Fatal",
+        r"^FAIL\b",
+        r"^- FAIL ",
+        r"^\s*\S+: stopped \(",
+        r"^(host|stream_in|stream_out|window) [^:\n]*: error: ",
+        r"^fetch: failed ",
+        r"^(fetch|scalar): \d+ passed, [1-9]\d* failed",
+        r"^vector LANES=\d+ WIN_ROWS=\d+: \d+ passed, [1-9]\d* failed",
+        r"^window L\d+ R\d+ M\d+: \d+ passed, [1-9]\d* failed",
+        r"^(stream_in|stream_out) LANES=\d+: \d+ passed, [1-9]\d* failed",
+        r"^host LANES=\d+ WIN_ROWS=\d+ MAX_LINE=\d+: \d+ passed, [1-9]\d* failed",
+    )
+]
+
+# the simulator or the C++ compiler refused the copy
+BUILD_PATTERNS = [
+    re.compile(pattern, re.MULTILINE)
+    for pattern in (
+        r"%Error: Exiting due to",
+        r"%Error(-\w+)?: \S+\.(sv|svh|v|vlt):\d+:\d+:",
+        r"%Warning-\w+: \S+\.(sv|svh|v):\d+:\d+:",
+        r"^\S+\.(cpp|h|c):\d+:\d+: error:",
+        r"build failed",
+    )
+]
+
+NOT_RUN = ("not applied", "build error", "time-out", "error")
+
+
+def read_waivers(path, ids):
+    if not os.path.exists(path):
+        raise SystemExit(f"error: {path} is missing")
+    with open(path, newline="", encoding="utf-8") as handle:
+        reader = csv.DictReader(handle)
+        if reader.fieldnames != ["id", "reason"]:
+            raise SystemExit(f"error: {path}: columns must be id,reason")
+        waivers = {}
+        for row in reader:
+            if row["id"] not in ids:
+                raise SystemExit(f"error: {path}: no mutant {row['id']}")
+            if not row["reason"] or not row["reason"].strip():
+                raise SystemExit(f"error: {path}: mutant {row['id']} is waived without a reason")
+            waivers[row["id"]] = row["reason"].strip()
+    if len(waivers) > MAX_WAIVERS:
+        raise SystemExit(f"error: {path}: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    return waivers
+
+
+def check_committed(path):
+    relative = os.path.relpath(path, ROOT)
+    tracked = subprocess.run(
+        ["git", "-C", ROOT, "ls-files", "--error-unmatch", relative], capture_output=True, text=True
+    )
+    if tracked.returncode != 0:
+        raise SystemExit(f"error: {relative} is not committed, and the table must be committed before a run")
+    changed = subprocess.run(["git", "-C", ROOT, "diff", "--quiet", "HEAD", "--", relative])
+    if changed.returncode != 0:
+        raise SystemExit(f"error: {relative} differs from the last commit")
+
+
+def copy_tree(directory, revision):
+    shutil.rmtree(directory, ignore_errors=True)
+    if revision:
+        mutate.export_tree(directory, revision)
+        return
+    ignore = shutil.ignore_patterns("__pycache__", "obj_dir", "*.vcd", "*.fst")
+    os.makedirs(directory)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(directory, folder), ignore=ignore)
+
+
+def read_logs(directory, name):
+    text = []
+    for path in sorted(glob.glob(os.path.join(directory, "build", "**", name), recursive=True)):
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            text.append(handle.read())
+    return "\n".join(text)
+
+
+def classify(directory, output):
+    runs = output + "\n" + read_logs(directory, "run.log")
+    builds = output + "\n" + read_logs(directory, "build.log")
+    if any(pattern.search(runs) for pattern in KILL_PATTERNS):
+        return "killed"
+    if any(pattern.search(builds) for pattern in BUILD_PATTERNS):
+        return "build error"
+    return "error"
+
+
+def run_row(row, arguments):
+    directory = os.path.join(ROOT, "build", "mutants", row["id"])
+    start = time.monotonic()
+    result = {"row": row, "status": None, "detail": "", "seconds": 0.0}
+
+    copy_tree(directory, arguments.revision)
+    if row["old"] is not None:
+        error = mutate.apply_row(directory, row)
+        if error:
+            result.update(status="not applied", detail=error)
+            return result
+
+        ok, log = mutate.lint_tree(directory, row["unit"], row["file"])
+        if not ok:
+            with open(os.path.join(directory, "lint.log"), "w", encoding="utf-8") as handle:
+                handle.write(log)
+            result.update(status="build error", detail="lint, see lint.log", seconds=time.monotonic() - start)
+            return result
+
+    environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    environment["BUILD_ROOT"] = "build"
+    log_path = os.path.join(directory, "test.log")
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write(f"$ {row['test']}\n")
+        log.flush()
+        # own process group, so a time-out ends the whole test
+        process = subprocess.Popen(
+            row["test"],
+            shell=True,
+            cwd=directory,
+            env=environment,
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL,
+            start_new_session=True,
+        )
+        try:
+            code = process.wait(timeout=arguments.time_limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    result["seconds"] = time.monotonic() - start
+
+    if code is None:
+        result.update(status="time-out", detail=f"stopped after {arguments.time_limit} s")
+        return result
+    if code == 0:
+        result.update(status="survived")
+        return result
+    with open(log_path, encoding="utf-8", errors="replace") as handle:
+        output = handle.read()
+    result["status"] = classify(directory, output)
+    result["detail"] = f"exit {code}"
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "table.csv"))
+    parser.add_argument("--waivers", default=os.path.join(ROOT, "dv", "mutants", "waivers.csv"))
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--time-limit", type=int, default=TIME_LIMIT_SECONDS)
+    parser.add_argument("--revision", help="copy rtl/ and dv/ from this commit instead of the working tree")
+    parser.add_argument("--ids", help="comma-separated row ids to run")
+    parser.add_argument("--baseline", action="store_true", help="run every test once without a mutant first")
+    arguments = parser.parse_args()
+
+    check_committed(os.path.abspath(arguments.table))
+    rows = mutate.read_table(arguments.table)
+    if not rows:
+        raise SystemExit(f"error: {arguments.table} has no rows")
+    waivers = read_waivers(arguments.waivers, {row["id"] for row in rows})
+    if arguments.ids:
+        wanted = set(arguments.ids.split(","))
+        unknown = wanted - {row["id"] for row in rows}
+        if unknown:
+            raise SystemExit(f"error: no mutant {', '.join(sorted(unknown))}")
+        rows = [row for row in rows if row["id"] in wanted]
+
+    # every test must pass on the unchanged copy, or its kills mean nothing
+    if arguments.baseline:
+        tests = sorted({(row["unit"], row["test"]) for row in rows})
+        bases = [{"id": f"base_{unit}", "unit": unit, "old": None, "test": test} for unit, test in tests]
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
+            outcomes = list(pool.map(lambda row: run_row(row, arguments), bases))
+        for outcome in outcomes:
+            passed = outcome["status"] == "survived"
+            print(f"baseline {outcome['row']['unit']}: {'pass' if passed else 'FAIL'} ({outcome['seconds']:.0f} s)")
+            if not passed:
+                raise SystemExit(f"error: {outcome['row']['test']} fails without a mutant")
+
+    started = time.monotonic()
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
+        futures = [pool.submit(run_row, row, arguments) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            row = result["row"]
+            if result["status"] == "survived" and row["id"] in waivers:
+                result["status"] = "waived"
+            results.append(result)
+            print(f"mutant {row['id']}: {result['status']} ({result['seconds']:.0f} s)", flush=True)
+
+    results.sort(key=lambda result: int(result["row"]["id"]))
+    print()
+    print(f"{'id':>3}  {'unit':7s} {'class':9s} {'result':12s} {'time':>6s}  location")
+    for result in results:
+        row = result["row"]
+        location = f"{row['file']}:{row['line']}"
+        print(
+            f"{row['id']:>3}  {row['unit']:7s} {row['class']:9s} {result['status']:12s} "
+            f"{result['seconds']:5.0f}s  {location}  {result['detail']}".rstrip()
+        )
+        if result["status"] == "waived":
+            print(f"     waived: {waivers[row['id']]}")
+    print(f"wall time {time.monotonic() - started:.0f} s with {arguments.jobs} in parallel")
+
+    killed = sum(result["status"] == "killed" for result in results)
+    survived = sum(result["status"] in ("survived", "waived") for result in results)
+    unwaived = sum(result["status"] == "survived" for result in results)
+    not_run = sum(result["status"] in NOT_RUN for result in results)
+    print(f"mutants: {killed} killed, {survived} survived, {not_run} not run")
+    return 0 if unwaived == 0 and not_run == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

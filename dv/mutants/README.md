@@ -1,8 +1,8 @@
 # Mutants
 
 Every row of `table.csv` is a deliberate test bug. It is a one-line RTL fault that is planted only in a copy of the
-repository, never in the design, to measure whether the unit tests notice it. The 30 lines were drawn once with `shuf`
-across the fetch, scalar, vector, window, stream and host units, 15 in control logic and 15 in the datapath.
+repository, never in the design, to measure whether the unit tests notice it. The first 30 lines were drawn once with
+`shuf` across the fetch, scalar, vector, window, stream and host units, 15 in control logic and 15 in the datapath.
 
 ## Table
 
@@ -17,15 +17,18 @@ across the fetch, scalar, vector, window, stream and host units, 15 in control l
 | `new` | Text of the line with the fault |
 | `test` | Command from `dv/tests/lists` that must catch the fault |
 
-Rows 1 to 30 come from the first draw. A later draw only appends rows (31 onward). A row is removed only when its
-mutant does not build or its line is no longer in the design.
+Rows 1 to 30 come from the first draw. A later draw only appends rows (31 onward), and ids of removed rows are not
+given again. A row is removed only when its mutant does not build or its line is no longer in the design. When a
+line has moved, the row keeps its fault and takes the new line number.
 
 ## Draw
 
 `draw.sh` draws from the last commit, so edits in progress never reach the table. It exports `rtl/` and `dv/` of `HEAD`
 into `build/mutants/draw/tree`, lists the candidate lines of each unit, shuffles the control and datapath lists with
 `shuf --random-source=dv/mutants/seed`, and takes lines from the top of each list. With a table present it must be
-given the number of control and datapath rows to add, and it skips lines that already have a row.
+given the number of control and datapath rows to add (for example `dv/mutants/draw.sh 0 1`). It then first moves the
+line number of every row whose text now stands exactly once elsewhere in its file, removes the rows whose text is
+gone, and skips lines that already have a row. The table must be committed again before the new rows are run.
 
 Blank, comment, declaration, port, instance, `begin`/`end`, loop header and reset-condition lines are never candidates,
 and neither are the lint sinks for unused fields. A line is control when it is an `if` condition, when its expression
@@ -55,9 +58,11 @@ and for `fbd_top`. A line where no operator applies is passed over.
 
 ## Run
 
-`run.py` (also `make mutants`) gives each row its own copy of `rtl/` and `dv/` under `build/mutants/<id>/`, replaces
-the line, lints the copy as the draw does, and runs the row's test in the copy with `BUILD_ROOT` inside it. Four rows
-run at a time, and every test is stopped after 1800 s of wall time.
+`make mutants` runs `dv/mutants/run.py`. It refuses a table that differs from the last commit. Each row gets its own
+copy of `rtl/` and `dv/` under `build/mutants/<id>/`, the line is replaced, the copy is linted as in the draw, and the
+row's test runs in the copy with `BUILD_ROOT` inside it. Four rows run at a time, and every test is stopped after
+1800 s of wall time. A full run takes longer than the 10 minutes allowed for a CI list, so it is a make target and
+not a line in `dv/tests/lists`.
 
 | Result | Meaning | Counts as |
 | ------ | ------- | --------- |
@@ -70,7 +75,8 @@ run at a time, and every test is stopped after 1800 s of wall time.
 | error | The test failed without a check, assertion or build message | not run |
 
 The run ends with `mutants: N killed, N survived, N not run` and fails when any row survived without a waiver or could
-not run. `--revision REV` takes the copy from a commit instead of the working tree, and `--ids` runs a subset.
+not run. `--revision REV` takes the copy from a commit instead of the working tree, `--ids` runs a subset, and
+`--baseline` first runs every test once without a mutant and stops if one of them fails.
 
 ## Waivers
 
