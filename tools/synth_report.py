@@ -12,9 +12,11 @@ UNITS = (
     "u_core/u_scalar",
     "u_core/u_vector",
     "u_core/u_window",
+    "u_core/u_pixel",
     "u_host",
     "u_stream_in",
     "u_stream_out",
+    "u_dmem",
 )
 OTHER_GROUP = "clk"
 PICOSECONDS_PER_SECOND = 1e12
