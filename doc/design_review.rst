@@ -27,19 +27,23 @@ project exercises the row today.
      - critical
      - Atomics act only in a 4 KB synchronisation window, with separate plain and synchronisation opcodes of
        their own fixed latencies. An opcode on the wrong region is an address error.
-     - top-level test ``error_addr_region`` (each opcode on the wrong region). The count under host atomics needs the data memory and is not yet covered.
+     - top-level test ``error_addr_region`` (each opcode on the wrong region), ``dmem_chroma_ring`` (the same
+       ``LINE_CYCLES`` on every line under random host traffic including host atomics)
    * - R3
      - Round-robin skipped a request held by the pending-address table, so a host spinning on one word while DMA
        streamed starved the core's vector.
      - critical
      - A request held only by the table keeps its round-robin place, and waiting requests are age-ordered per
        word.
-     - not yet covered (data memory not built)
+     - arbiter testbench (spin pattern with the DMA port streaming, maximum waits recorded against the bounds),
+       bound proof on the arbiter (``formal_dmem``), both Murphi models (``make model``)
    * - R4
      - 32-bit banks made a vector take two bank cycles, 21 cycles per vector.
      - critical
      - 64-bit banks of two 32-bit macros side by side.
-     - not yet covered (data memory not built)
+     - the bound derivation in the data-memory chapter (``L_LD + L_ST`` = 15 of 19 cycles), top-level test
+       ``dmem_chroma_ring`` (a store and a load per word, 15 cycles a word). The reference program's count is not
+       yet measured.
    * - R5
      - Gamma active and shadow banks shared one macro, so back-to-back gammas starved shadow writes and hung the
        host bus.
@@ -78,7 +82,9 @@ project exercises the row today.
        the first load after release missed its latency.
      - major
      - The core leaves soft reset only when the arbiter holds nothing of it.
-     - partly: top-level tests ``core_reset_traffic`` and ``core_reset_first_access``. The case with a host atomic needs the data memory and is not yet covered.
+     - top-level tests ``dmem_core_reset_atomic``, ``core_reset_traffic`` and ``core_reset_first_access``,
+       arbiter testbench (core soft reset with a host atomic on the word of a waiting core load, then a load in
+       the first cycle after release)
    * - R11
      - A 4K60 source delivers 32 pixels every 19.4 cycles, and waiting for a whole line needs 184 Kbit of buffer.
      - major
@@ -96,7 +102,7 @@ project exercises the row today.
      - major
      - One counter per access carries the port interval and the latency. It runs during port stalls and
        freezes during stream stalls, and A's result is written before B issues, so B's bundle sees it.
-     - scalar testbench (two loads back to back with ``L_LD`` = 8 against a data-memory stand-in). Not at the top level, where the data memory is not built.
+     - top-level test ``dmem_back_to_back``, scalar testbench (two loads back to back with ``L_LD`` = 8)
    * - S2
      - A core soft reset withdrew an offered output beat, and the DMA drain changed an offered W beat.
      - major

@@ -106,8 +106,8 @@ the plan is complete.
      - top-level tests
      - ``port_interval_streams``
    * - two data-memory accesses back to back (S1)
-     - scalar unit
-     - scalar testbench only
+     - scalar unit, top-level tests
+     - ``dmem_back_to_back``, scalar testbench
    * - input with 1 to 4 components; short line, long line, ``tuser`` in the middle of a line
      - stream unit, top-level tests
      - stream testbench; at the top level only the line tests (3 components)
@@ -128,14 +128,22 @@ the plan is complete.
        multiple of 32
      - top-level tests
      - ``line_2048``, ``line_3840_camera_rate``, ``line_4096``, ``line_8192``, ``line_odd_width``
-   * - arbiter: spin pattern of R3, atomic against a vector store in one bank, every request type at its
+   * - arbiter: spin pattern of R3, atomic against a vector store in one bank, every request type near its
        bound
-     - not built
-     - not yet covered
+     - arbiter testbench, formal proofs, Murphi models
+     - maximum waits printed against the bounds by ``unit_dmem``; the atomic and DMA window worst cases of the
+       pipeline model were not reached by random traffic
+   * - loads, stores and atomics from programs under host traffic; the chroma ring in data memory
+     - top-level tests
+     - ``dmem_access_random``, ``dmem_chroma_ring``
    * - gamma at segment edges, zero and full scale; swap with a gamma in flight; shadow writes during
        back-to-back gammas
-     - not built
-     - not yet covered
+     - pixel testbench, top-level tests
+     - ``pixel_gamma_tables``, ``pixel_gamma_swap``, ``pixel_gamma_backpressure``; ``pixel_gamma_shadow_writes``
+       is a known failure of the test
+   * - chroma down and up sampling at widths that are not a multiple of 32; pack and unpack
+     - pixel testbench, top-level tests
+     - ``pixel_chroma``
    * - DMA bursts across 4 KB, error responses, soft reset in mid-burst
      - not built
      - not yet covered
@@ -147,5 +155,7 @@ Runs
 ``test: N passed, N failed``. A test whose name is prefixed by ``xfail`` in a list is a known failure. It runs
 and is reported, and it is listed in :doc:`known_issues` with its reason. ``make lint`` runs Verilator
 ``-Wall`` and slang on every build configuration above. ``make elab`` runs the synthesis tool's checks for
-latches, combinational loops and undriven or multiply driven nets. Coverage, formal proofs, mutants, power and
-layout are not run in this release.
+latches, combinational loops and undriven or multiply driven nets. The split-phase arbiter's ownership and bound
+proofs (``formal_dmem``) run as part of ``make test``. ``make model`` runs the two Murphi models of the arbiter
+outside CI, and ``make mutants`` runs the mutant table outside CI. Coverage, power and layout are not run in
+this release.

@@ -1,0 +1,102 @@
+# Frostburg-DSP
+
+Frostburg-DSP is a three-slot VLIW vector pixel processor for camera pipelines, written in SystemVerilog. A
+128-bit bundle carries one instruction for the scalar slot, one for the vector (multiply-accumulate) slot and one
+for the pixel slot. Every latency is exposed and fixed, so the cycle count of a line program does not depend on
+pixel data. Lines reach the core through a sliding-window register file fed from line buffers, so a 5x5 filter
+reads each stored line once per pass.
+
+```
+                 +------------------------------- fbd_top --------------------------------+
+  s_axis ------> | fbd_stream_in --pop--> +-------------- fbd_core ---------------+        |
+  (128-bit)      |  64-beat FIFO          | fbd_fetch  32 KB imem, 3 loops,       |        |
+                 |  unpacker              |            64-bundle loop buffer      |        |
+                 |                        | fbd_scalar decode, 16 x 32 bits,      |        |
+  m_axis <------ | fbd_stream_out <-push- |            load-store port ---------+ |        |
+  (128-bit)      |  16-beat FIFO          | fbd_vector 32 x LANES x 16 bits,    | |        |
+                 |                        |            5 MACs per lane          | |        |
+                 |                        | fbd_window WIN_ROWS x WIN_COLS      | |        |
+                 |                        | fbd_pixel  gamma, 4:2:2, pack       | |        |
+                 |                        +-------------------------------------|-+        |
+  s_axil ------> | fbd_host registers,  ----host port--> fbd_dmem 128 KB, 8 banks,         |
+  irq    <------ |  windows, coefficients                split-phase arbiter             |
+  m_axi  <------ |  (idle: DMA engine not built)                                          |
+                 +------------------------------------------------------------------------+
+```
+
+## Features in this release
+
+- Fetch from a 32 KB instruction memory of 128-bit bundles, branches with two delay slots, three nested
+  zero-overhead loops and a 64-bundle loop buffer with a valid bit per entry.
+- Scalar slot with sixteen 32-bit registers, address generation with post-increment and a modulo region, and a
+  load-store port whose plain, synchronisation and atomic accesses each take a fixed latency.
+- Vector slot with 32 registers of `LANES` x 16 bits, five 16x12 multipliers and four 40-bit accumulators per
+  lane, three- and five-term dot products from window rows, window columns or registers, and a vector ALU.
+- Sliding window of `WIN_ROWS` rows fed from `WIN_ROWS - 1` line-buffer macros, each stored word read once per
+  pass, with border replication at both line ends and at the top and bottom of a frame.
+- Pixel slot with four interpolated gamma tables in active and shadow banks swapped at a frame start, 4:4:4 to
+  4:2:2 and 4:2:2 to 4:4:4 resampling, and Y/C pack and unpack.
+- 128 KB data memory in eight 64-bit banks behind a split-phase arbiter with a pending-address table, so every
+  access meets a derived bound, including test-and-set and fetch-and-add from the core and the host.
+- AXI4-Stream input with a 64-beat FIFO and line framing, AXI4-Stream output, and an AXI4-Lite host slave with
+  the control registers, the instruction and data memory windows, the atomic aliases and the gamma window.
+- Every program error halts the core with a cause code and the faulting PC.
+
+## Not in this release
+
+The DMA engine is not built yet. The AXI4 master never starts a transfer and the data memory's DMA port is held
+idle, so programs, tables and data are loaded by the host. The full reference line program, the power
+measurement and layout are not done. See `doc/known_issues.rst`.
+
+## Parameters
+
+| Parameter | Default | Tested |
+| --- | --- | --- |
+| `LANES` | 32 | 16, 32 |
+| `WIN_ROWS` | 5 | 3, 5, 7 |
+| `MAX_LINE` | 4096 | 2048, 4096, 8192 |
+
+## Running
+
+The test command is
+
+```
+make lint elab test
+```
+
+`make lint` runs Verilator `-Wall` and slang on every shipped build, `make elab` runs the synthesis tool's
+checks for latches, loops and undriven or multiply driven nets, and `make test` runs the unit and top-level
+tests and ends with a line `test: N passed, N failed`. Verilator 5.052, slang, Python 3 with NumPy and SciPy,
+and the synthesis tool named in `tools/README.rst` are needed. `.ci/run` installs the Python packages and runs
+the same command.
+
+## Measured results
+
+Every figure names the command that measured it. `make test` runs each of the test commands below.
+
+| Result | Figure | Measured by |
+| --- | --- | --- |
+| Unit and top-level tests | 223 passed, 0 failed, 6 known failures (see `doc/known_issues.rst`) | `make test` |
+| Main-path program (matrix, 5x5 filter) at 3,840 pixels, 4K60 source rate, threshold 42 | 2,310 cycles a line, the same on every steady line | `dv/tests/top/run_top.sh l32r5m4096 line_3840_camera_rate 1` |
+| Gamma, matrix, 5x5 filter, 4:2:2 program (chroma in registers) at 3,840 pixels | 1,489 cycles a line | `dv/tests/top/run_top.sh l32r5m4096 line_gamma_422_3840 1` |
+| Chroma ring through data memory under random host traffic and atomics | 120 cycles a line of 8 words, identical on every line | `dv/tests/top/run_top.sh l32r5m4096 dmem_chroma_ring 1` |
+| Reference line program target (2,400 cycles at 3,840 pixels) | not measured, program not written yet | none |
+| Gamma error over every 12-bit input, BT.709 OETF | 0.8174 LSB (limit 1) | `python3 dv/py/gamma_accuracy.py` (run by `make test` through `unit_pixel`) |
+| Gamma error over every 12-bit input, power 1/2.4 | 0.7015 LSB (limit 1) | as above |
+| Worst data-memory waits under random traffic (core vector load, store, atomic) | 6, 5 and 11 cycles against bounds of 7, 6 and 18 | `dv/unit/dmem/run.sh` (`make test`) |
+| Arbiter ownership and bound properties | proved, unbounded (abc pdr), at a reduced size | `dv/formal/sby/run.sh` (`make test`) |
+| Worst setup slack at the slow corner, full size, no wires | -1,170.9 ps, target 2.778 ns missed (host to gamma table path, see known issues) | `make synth` |
+| Worst setup and hold slack at the fast corner | +1,091.4 ps and +7.5 ps | `make synth` |
+| Cells, registers and area at full size | 463,103 cells, 67,829 registers, 164,370 um2 | `make synth` |
+| Worst slow-corner setup slack per unit | fetch +641, scalar +585, vector +384, window +901, stream in +717, stream out +833, host -226 ps | `make synth` |
+| Dynamic power in blanking | not measured | none |
+
+The synthesis and timing figures come from the tools named in `tools/README.rst`, on ideal clocks before
+placement.
+
+## Documents
+
+The reference manual is `doc/spec.rst`, the ports and registers are in `doc/interface.rst`, the unit
+boundaries in `doc/microarchitecture.rst`, the verification plan in `doc/verification.rst`, the review table in
+`doc/design_review.rst` and the known issues in `doc/known_issues.rst`. The register header for software is
+`include/fbd_regs.h`. The tools behind each flow step are listed in `tools/README.rst`.
