@@ -49,3 +49,4 @@ define newline
 endef
 
 include tools/synthesis.mk
+include tools/simulator.mk

@@ -9,6 +9,9 @@ bundle, its stall class and every register write, so the two are compared bundle
 from NumPy and SciPy in ``dv/py``. Units that are hard to reach from the top have a testbench of their own in
 ``dv/unit``, with an independent C++ implementation of the manual's rules as the reference.
 
+The same C++ harness is also built with the second simulator named in ``tools/README.rst`` for the default
+build, and ``make test`` runs a subset of the top-level tests with it (``simulator_top``).
+
 Every test runs from a random initial state (``+verilator+rand+reset+2`` with a per-test seed), with the bound
 checkers in ``dv/sva`` attached and assertions enabled, and under a cycle watchdog whose expiry fails the test.
 
