@@ -556,6 +556,8 @@ module fbd_host_regs
       out_width_q <= 16'(MAX_LINE);
       mod_base_q <= '0;
       mod_size_q <= '0;
+      chroma_down_q <= '0;
+      chroma_up_q <= '0;
     end else begin
       if (scalar_host_csr_write && core_word == CSR_SCRATCH) begin
         scratch_q <= scalar_host_csr_wdata;
@@ -586,25 +588,7 @@ module fbd_host_regs
       end else if (host_write && host_word == CSR_MOD_SIZE) begin
         mod_size_q <= host_merged[17:0];
       end
-    end
-  end
 
-  // pixel slot, the arm itself is held in the table unit
-  assign host_pixel_gamma_arm_write = (scalar_host_csr_write && core_word == CSR_GAMMA_CTRL)
-      || (host_write && host_word == CSR_GAMMA_CTRL && slave_regs_strobe[0]);
-  assign host_pixel_gamma_arm = scalar_host_csr_write && core_word == CSR_GAMMA_CTRL ?
-      scalar_host_csr_wdata[0] : host_merged[0];
-
-  // zero values go through the shadow write port and ignore the strobes
-  assign regs_gamma_zero_write = host_write && host_word inside {CSR_GAMMA_ZERO0, GammaZero1,
-      GammaZero2, GammaZero3};
-  assign regs_gamma_zero_table = 2'(slave_regs_offset[4:2] - 3'(CSR_GAMMA_ZERO0[4:2]));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chroma_down_q <= '0;
-      chroma_up_q   <= '0;
-    end else begin
       if (scalar_host_csr_write && core_word == CSR_CHROMA_DOWN) begin
         chroma_down_q <= scalar_host_csr_wdata;
       end else if (host_write && host_word == CSR_CHROMA_DOWN) begin
@@ -618,6 +602,17 @@ module fbd_host_regs
       end
     end
   end
+
+  // pixel slot, the arm itself is held in the table unit
+  assign host_pixel_gamma_arm_write = (scalar_host_csr_write && core_word == CSR_GAMMA_CTRL)
+      || (host_write && host_word == CSR_GAMMA_CTRL && slave_regs_strobe[0]);
+  assign host_pixel_gamma_arm = scalar_host_csr_write && core_word == CSR_GAMMA_CTRL ?
+      scalar_host_csr_wdata[0] : host_merged[0];
+
+  // zero values go through the shadow write port and ignore the strobes
+  assign regs_gamma_zero_write = host_write && host_word inside {CSR_GAMMA_ZERO0, GammaZero1,
+      GammaZero2, GammaZero3};
+  assign regs_gamma_zero_table = 2'(slave_regs_offset[4:2] - 3'(CSR_GAMMA_ZERO0[4:2]));
 
   // coefficient sets
   for (genvar set = 0; set < COEF_SETS; set++) begin : g_coef
