@@ -658,6 +658,8 @@ struct Activity {
   bool force_running = false;
   std::function<bool(uint64_t)> core_write_now;
   uint32_t core_write_offset = 0;
+  std::function<bool(uint64_t)> core_read_now;
+  uint32_t core_read_offset = 0;
   double pixel_csr_write_rate = 0.0;
   double gamma_ready_rate = 1.0;
   double frame_start_rate = 0.0;
@@ -745,6 +747,8 @@ class Bench {
   void preset_cycle(uint64_t value) {
     top_->rootp->fbd_host__DOT__u_regs__DOT__cycle_low_q = static_cast<uint32_t>(value);
     top_->rootp->fbd_host__DOT__u_regs__DOT__cycle_high_q = static_cast<uint32_t>(value >> 32);
+    // the design counts line cycles on its own, so an open line moves with the preset
+    model_.line_start_cycle += value - model_.cycle;
     model_.cycle = value;
   }
 
@@ -837,6 +841,7 @@ class Bench {
     } else {
       in.csr_raddr = (rng_() % 0x1000) & 0xffc;
     }
+    if (activity_.core_read_now && activity_.core_read_now(cycle_)) in.csr_raddr = activity_.core_read_offset;
 
     // csrw, to writable and other offsets
     if (activity_.core_write_now && activity_.core_write_now(cycle_)) {
@@ -1461,6 +1466,32 @@ void case_cycle_counter(Bench& bench) {
   if ((bench.model().cycle >> 32) != 8) bench.result().fail("counter did not carry during the case");
 }
 
+// the host latches the upper word, the counter carries, and the core keeps
+// reading CYCLE_HI; the per-cycle csrr check expects the live word
+void case_cycle_core_view(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().core_read_offset = CYCLE_HI;
+  bench.activity().core_read_now = [](uint64_t) { return true; };
+  bench.run(2);
+  bench.preset_cycle(0x00000008ffffff00ull);
+  bench.queue_read(CYCLE_LO);
+  bench.run_until_idle();
+  if (bench.model().cycle_high_latch != 8) bench.result().fail("CYCLE_LO read did not latch before the carry");
+
+  while ((bench.model().cycle >> 32) != 9) bench.run(1);
+  bench.run(8);
+  bench.queue_read(CYCLE_HI);
+  bench.queue_read(CYCLE_HI);
+  bench.run_until_idle();
+  if (bench.model().cycle_high_latch != 8) bench.result().fail("latched upper word changed without a CYCLE_LO read");
+
+  bench.queue_read(CYCLE_LO);
+  bench.queue_read(CYCLE_HI);
+  bench.run_until_idle();
+  if (bench.model().cycle_high_latch != 9) bench.result().fail("second CYCLE_LO read did not latch the new word");
+  bench.activity() = Activity();
+}
+
 void case_line_cycles(Bench& bench) {
   bench.activity() = Activity();
   bench.activity().event_rate = 0.02;
@@ -1870,6 +1901,7 @@ int main(int argc, char** argv) {
       {"run, halt and soft resets", case_control},
       {"core writes and same-cycle writes", case_core_writes},
       {"cycle counter latch", case_cycle_counter},
+      {"cycle counter core view", case_cycle_core_view},
       {"line cycles", case_line_cycles},
       {"instruction memory while halted", case_imem_halted},
       {"instruction memory while running", case_imem_running},

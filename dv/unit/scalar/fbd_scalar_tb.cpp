@@ -6,6 +6,7 @@
 #include <random>
 #include <set>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vfbd_scalar.h"
@@ -763,6 +764,23 @@ void test_illegal() {
   expect_true("illegal_other_slot_completes", r.ok && r.srf[7] == 42, "scalar slot of a faulting bundle");
 }
 
+// every scalar-destination opcode with rd[4] set, where rd[3:0] names r1
+void test_destination_rd4() {
+  const std::pair<int, const char*> opcodes[] = {
+      {ADD, "add"},   {SUB, "sub"},     {AND_, "and"},  {OR_, "or"},     {XOR_, "xor"},   {SLL, "sll"},
+      {SRL, "srl"},   {SRA, "sra"},     {SLT, "slt"},   {SLTU, "sltu"},  {MIN_, "min"},   {MAX_, "max"},
+      {ADDI, "addi"}, {ANDI, "andi"},   {ORI, "ori"},   {XORI, "xori"},  {SLLI, "slli"},  {SRLI, "srli"},
+      {SRAI, "srai"}, {SLTI, "slti"},   {LI, "li"},     {LUI, "lui"},    {CSRR, "csrr"},  {LW, "lw"},
+      {LWS, "lws"},   {TAS, "tas"},     {FAA, "faa"}};
+  for (const auto& [op, name] : opcodes) {
+    Config config = program({bundle(li(1, 0x1111)), bundle(li(7, 0x40)), bundle(sc(op, 17, 7, 7, 0, 0, 3))});
+    expect_cause(std::string("illegal_rd4_") + name, config, kIllegal, 2);
+    Result r = run(config);
+    expect_true(std::string("illegal_rd4_") + name + "_no_write", r.ok && r.srf[1] == 0x1111,
+                "r1 written by a faulting bundle " + r.message);
+  }
+}
+
 void test_priority() {
   Config config = program({bundle(load_address(1, 0x102)), bundle(sc(LW, 2, 1), vc(0x16))});
   expect_cause("priority_illegal_over_address", config, kIllegal, 1);
@@ -1127,6 +1145,7 @@ int main(int argc, char** argv) {
   test_address_modes();
   test_address_faults();
   test_illegal();
+  test_destination_rd4();
   test_priority();
   test_write_conflicts();
   test_pixel();
