@@ -46,6 +46,7 @@ UNIT_FILES = {
         "rtl/host/fbd_axil_slave.sv",
         "rtl/host/fbd_host.sv",
         "rtl/host/fbd_host_imem.sv",
+        "rtl/host/fbd_host_dmem.sv",
         "rtl/host/fbd_host_regs.sv",
     ],
 }
@@ -139,6 +140,7 @@ UNIT_LINTS = {
                 "rtl/fbd_pkg.sv",
                 "rtl/host/fbd_axil_slave.sv",
                 "rtl/host/fbd_host_imem.sv",
+                "rtl/host/fbd_host_dmem.sv",
                 "rtl/host/fbd_host_regs.sv",
                 "rtl/host/fbd_host.sv",
             ],
