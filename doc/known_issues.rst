@@ -98,10 +98,10 @@ Weaknesses
        DMA traffic exists. The R10 test covers a core load held behind host atomics, but never a host request
        inside the arbiter in the cycle the reset starts.
    * - Mutants
-     - The last complete run of ``make mutants``, on an earlier revision, killed 27 of 30. Row 6 is waived with a
-       written reason (a reset value of a hold register that the specification leaves undefined). Rows 2 and
-       18 survived because the scalar and host testbenches lacked a case (``rd[4]`` set on an immediate, and the
-       core's live ``CYCLE_HI``); the top-level test ``error_illegal`` kills row 2.
+     - ``make mutants`` is not in CI, because the table takes about 12 minutes with 4 in parallel. On the
+       current design it prints ``mutants: 29 killed, 1 survived, 0 not run`` and passes, row 6 surviving under
+       its written waiver (a reset value of a hold register that the specification leaves undefined). The
+       pixel slot and the data memory have no rows yet.
    * - Formal properties in the second simulator
      - The arbiter's ownership and bound properties run as concurrent SVA in Verilator through the arbiter
        testbenches and are proved by SymbiYosys, but have not been run in the second simulator.

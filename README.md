@@ -76,7 +76,7 @@ Every figure names the command that measured it. `make test` runs each of the te
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
-| Unit and top-level tests | 223 passed, 0 failed, 6 known failures (see `doc/known_issues.rst`) | `make test` |
+| Unit and top-level tests | 225 passed, 0 failed, 6 known failures (see `doc/known_issues.rst`) | `make test` |
 | Main-path program (matrix, 5x5 filter) at 3,840 pixels, 4K60 source rate, threshold 42 | 2,310 cycles a line, the same on every steady line | `dv/tests/top/run_top.sh l32r5m4096 line_3840_camera_rate 1` |
 | Gamma, matrix, 5x5 filter, 4:2:2 program (chroma in registers) at 3,840 pixels | 1,489 cycles a line | `dv/tests/top/run_top.sh l32r5m4096 line_gamma_422_3840 1` |
 | Chroma ring through data memory under random host traffic and atomics | 120 cycles a line of 8 words, identical on every line | `dv/tests/top/run_top.sh l32r5m4096 dmem_chroma_ring 1` |
@@ -84,6 +84,7 @@ Every figure names the command that measured it. `make test` runs each of the te
 | Gamma error over every 12-bit input, BT.709 OETF | 0.8174 LSB (limit 1) | `python3 dv/py/gamma_accuracy.py` (run by `make test` through `unit_pixel`) |
 | Gamma error over every 12-bit input, power 1/2.4 | 0.7015 LSB (limit 1) | as above |
 | Worst data-memory waits under random traffic (core vector load, store, atomic) | 6, 5 and 11 cycles against bounds of 7, 6 and 18 | `dv/unit/dmem/run.sh` (`make test`) |
+| Mutant table (30 deliberate test bugs) | 29 killed, 1 survived under a written waiver | `make mutants` (outside CI) |
 | Arbiter ownership and bound properties | proved, unbounded (abc pdr), at a reduced size | `dv/formal/sby/run.sh` (`make test`) |
 | Worst setup slack at the slow corner, full size, no wires | -1,170.9 ps, target 2.778 ns missed (host to gamma table path, see known issues) | `make synth` |
 | Worst setup and hold slack at the fast corner | +1,091.4 ps and +7.5 ps | `make synth` |
