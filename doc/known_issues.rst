@@ -105,5 +105,10 @@ Weaknesses
    * - Formal properties in the second simulator
      - The arbiter's ownership and bound properties run as concurrent SVA in Verilator through the arbiter
        testbenches and are proved by SymbiYosys, but have not been run in the second simulator.
+   * - Core reset release gate
+     - The core reset synchronizer's asynchronous input is ``system_rst_n``, ``CTRL.CORE_RESET`` and
+       ``core_rst_n`` or the registered data-memory idle flag, all flop outputs combined in gates. It cannot
+       glitch because the idle flag never falls in the cycle ``core_rst_n`` rises (the core is halted then), but
+       nothing asserts that.
    * - ``fbd_fifo`` clear
      - A push or pop in the cycle of a synchronous clear is dropped.
