@@ -236,7 +236,7 @@ package fbd_pkg;
   typedef struct packed {
     scalar_instr_t scalar;
     vector_instr_t vector;
-    pixel_instr_t pixel;
+    pixel_instr_t  pixel;
   } bundle_t;
 
   typedef struct packed {
@@ -296,9 +296,7 @@ package fbd_pkg;
     logic [DMEM_VECTOR_BITS-1:0] wdata;
   } mem_req_t;
 
-  typedef struct packed {
-    logic [DMEM_VECTOR_BITS-1:0] rdata;
-  } mem_rsp_t;
+  typedef struct packed {logic [DMEM_VECTOR_BITS-1:0] rdata;} mem_rsp_t;
 
   // core control register file, byte offsets in the host map
   localparam logic [11:0] CSR_ID = 12'h000;
@@ -382,6 +380,48 @@ package fbd_pkg;
   localparam logic [AXIL_ADDR_BITS-1:0] HOST_FAA_LIMIT = 20'h4_1fff;
   localparam logic [AXIL_ADDR_BITS-1:0] HOST_GAMMA_BASE = 20'h5_0000;
   localparam logic [AXIL_ADDR_BITS-1:0] HOST_GAMMA_LIMIT = 20'h5_07ff;
+
+  // dma channel
+  localparam int unsigned DMA_LENGTH_BITS = 21;
+  localparam int unsigned DMA_BEAT_BYTES = AXI_DATA_BITS / 8;
+  localparam int unsigned DMA_MAX_BURST = 16;
+  localparam int unsigned DMA_MAX_READS = 4;
+
+  localparam int unsigned DMA_CTRL_START = 0;
+  localparam int unsigned DMA_CTRL_DIRECTION_LSB = 1;
+
+  localparam int unsigned DMA_STATUS_BUSY = 0;
+  localparam int unsigned DMA_STATUS_DONE = 1;
+  localparam int unsigned DMA_STATUS_ERROR = 2;
+  localparam int unsigned DMA_STATUS_ERROR_WRITE = 3;
+  localparam int unsigned DMA_STATUS_KIND_LSB = 4;
+
+  typedef enum logic [1:0] {
+    DMA_TO_IMEM   = 2'd0,
+    DMA_TO_DMEM   = 2'd1,
+    DMA_TO_GAMMA  = 2'd2,
+    DMA_FROM_DMEM = 2'd3
+  } dma_direction_e;
+
+  typedef enum logic [1:0] {
+    DMA_ERROR_NONE     = 2'd0,
+    DMA_ERROR_RESPONSE = 2'd1,
+    DMA_ERROR_HALT     = 2'd2,
+    DMA_ERROR_RANGE    = 2'd3
+  } dma_error_e;
+
+  typedef struct packed {
+    logic [AXI_ADDR_BITS-1:0] source;
+    logic [AXI_ADDR_BITS-1:0] destination;
+    logic [DMA_LENGTH_BITS-1:0] length;
+    dma_direction_e direction;
+  } dma_command_t;
+
+  typedef struct packed {
+    logic error_write;
+    dma_error_e kind;
+    logic [AXI_ADDR_BITS-1:0] error_address;
+  } dma_result_t;
 
   // axi responses
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
