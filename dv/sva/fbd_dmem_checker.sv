@@ -1,6 +1,14 @@
 module fbd_dmem_checker
   import fbd_pkg::*;
-(
+  import fbd_dmem_pkg::*;
+#(
+    localparam int unsigned PORT_GATES = 9,
+    localparam int unsigned REQUEST_BITS = $bits(
+        mem_op_e
+    ) + $bits(
+        mem_size_e
+    ) + 2 * WORD_ADDR_BITS + 1 + DMEM_MACROS + DMEM_BANKS
+) (
     input logic clk,
     input logic rst_n,
 
@@ -25,10 +33,15 @@ module fbd_dmem_checker
     input logic [2:0] port_respond_p,
     input logic [DMEM_BANKS-1:0][1:0] bank_macro_enable_g,
     input logic [DMEM_BANKS-1:0] bank_write_g,
-    input logic [DMEM_BANKS-1:0][10:0] bank_row_g
+    input logic [DMEM_BANKS-1:0][10:0] bank_row_g,
+
+    input logic [PORT_GATES-1:0]                       port_gate_enable,
+    input logic [PORT_GATES-1:0]                       port_gate_clk,
+    input logic [REQUESTERS-1:0][    REQUEST_BITS-1:0] port_request,
+    input logic [REQUESTERS-1:0][DMEM_VECTOR_BITS-1:0] port_data,
+    input logic [REQUESTERS-1:0][      MACRO_BITS-1:0] port_old
 );
 
-  localparam int unsigned REQUESTERS = 3;
   localparam int unsigned SCALAR = 0;
   localparam int unsigned DMA = 1;
   localparam int unsigned WORD_BITS = DMEM_ADDR_BITS - 2;
@@ -171,6 +184,52 @@ module fbd_dmem_checker
     ));
   end
 
+  // The toggles are read through this vector, because the simulator took a wrong sampled value of a
+  // generate-local flop in $changed and $stable.
+  logic [PORT_GATES-1:0] pulse;
+
+  // port register clock gates: request, data and old word of each port
+  for (genvar gate = 0; gate < PORT_GATES; gate++) begin : g_gate
+    logic pulse_q;
+
+    // The toggle has no reset, so that it changes only on a gated pulse. Its first pulse turns an
+    // unknown start value into a one.
+    always_ff @(posedge port_gate_clk[gate]) begin
+      pulse_q <= pulse_q !== 1'b1;
+    end
+
+    assign pulse[gate] = pulse_q;
+
+    assert_gate_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) port_gate_enable[gate] |=> $changed(
+        pulse[gate]
+    ));
+
+    assert_gate_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) !port_gate_enable[gate] |=> $stable(
+        pulse[gate]
+    ));
+  end
+
+  for (genvar requester = 0; requester < REQUESTERS; requester++) begin : g_port_registers
+    assert_request_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !port_gate_enable[3*requester] |=> $stable(
+        port_request[requester]
+    ));
+
+    assert_data_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !port_gate_enable[3*requester+1] |=> $stable(
+        port_data[requester]
+    ));
+
+    assert_old_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !port_gate_enable[3*requester+2] |=> $stable(
+        port_old[requester]
+    ));
+  end
+
   assert_core_idle :
   assert property (@(posedge clk) disable iff (!rst_n) dmem_host_core_idle == !outstanding_q[SCALAR]);
 
@@ -205,5 +264,56 @@ bind fbd_dmem fbd_dmem_checker u_fbd_dmem_checker (
     .port_respond_p({u_host_port.respond_p, u_dma_port.respond_p, u_scalar_port.respond_p}),
     .bank_macro_enable_g(bank_macro_enable_g),
     .bank_write_g(bank_write_g),
-    .bank_row_g(bank_row_g)
+    .bank_row_g(bank_row_g),
+    .port_gate_enable({
+      u_host_port.modify,
+      u_host_port.data_load,
+      u_host_port.transfer,
+      u_dma_port.modify,
+      u_dma_port.data_load,
+      u_dma_port.transfer,
+      u_scalar_port.modify,
+      u_scalar_port.data_load,
+      u_scalar_port.transfer
+    }),
+    .port_gate_clk({
+      u_host_port.old_clk,
+      u_host_port.data_clk,
+      u_host_port.request_clk,
+      u_dma_port.old_clk,
+      u_dma_port.data_clk,
+      u_dma_port.request_clk,
+      u_scalar_port.old_clk,
+      u_scalar_port.data_clk,
+      u_scalar_port.request_clk
+    }),
+    .port_request({
+      u_host_port.op_q,
+      u_host_port.size_q,
+      u_host_port.word_q,
+      u_host_port.atomic_q,
+      u_host_port.macros_q,
+      u_host_port.banks_q,
+      u_host_port.care_q,
+      u_dma_port.op_q,
+      u_dma_port.size_q,
+      u_dma_port.word_q,
+      u_dma_port.atomic_q,
+      u_dma_port.macros_q,
+      u_dma_port.banks_q,
+      u_dma_port.care_q,
+      u_scalar_port.op_q,
+      u_scalar_port.size_q,
+      u_scalar_port.word_q,
+      u_scalar_port.atomic_q,
+      u_scalar_port.macros_q,
+      u_scalar_port.banks_q,
+      u_scalar_port.care_q
+    }),
+    .port_data({
+      DMEM_VECTOR_BITS'(u_host_port.data_q),
+      DMEM_VECTOR_BITS'(u_dma_port.data_q),
+      DMEM_VECTOR_BITS'(u_scalar_port.data_q)
+    }),
+    .port_old({u_host_port.old_q, u_dma_port.old_q, u_scalar_port.old_q})
 );

@@ -4,7 +4,22 @@ module fbd_pixel_checker
 #(
     parameter int LANES = LANES_DEFAULT,
     localparam int Halves = LANES / GAMMA_COPIES,
-    localparam int DatapathBits = LANE_BITS * (17 * LANES / 2 + 24) + GAMMA_COPIES * (2 * LANE_BITS + 2)
+    localparam int DatapathBits = LANE_BITS * (17 * LANES / 2 + 24) + GAMMA_COPIES * (2 * LANE_BITS + 2),
+    localparam int HoldGates = 2 * Halves,
+    localparam int Gates = 10 + 2 * HoldGates,
+    localparam int GammaIssueBits = LANES * LANE_BITS + GAMMA_TABLE_BITS + 2,
+    localparam int GammaProductBits = GAMMA_COPIES * (2 * LANE_BITS + 2) + LANE_BITS,
+    localparam int GammaResultBits = GAMMA_COPIES * LANE_BITS,
+    localparam int PointBits = GAMMA_COPIES * (GAMMA_FRACTION_BITS + 1),
+    localparam int RowBits = GAMMA_COPIES * GAMMA_ROW_BITS,
+    localparam int DownIssueBits = 4 * LANES * LANE_BITS + 2 * DOWN_TAPS_HALF * LANE_BITS + $bits(
+        chroma_down_t
+    ) + VREG_INDEX_BITS,
+    localparam int DownProductBits = LANES * (DOWN_TAPS_HALF + 1) * (LANE_BITS + 9) + VREG_INDEX_BITS + 3,
+    localparam int UpIssueBits = $bits(chroma_up_t) + 1 + VREG_INDEX_BITS,
+    localparam int UpProductBits = LANES / 2 * (3 * LANE_BITS + 18) + VREG_INDEX_BITS + 4,
+    localparam int UpFilterBits = (LANES + 1) * LANE_BITS,
+    localparam int PackBits = LANES * LANE_BITS + VREG_INDEX_BITS
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -28,8 +43,35 @@ module fbd_pixel_checker
     input logic [                     5:1] gamma_stage_valid,
     input logic [                     3:0] pixel_writers,
     input logic [                     3:0] chroma_pack_valid,
-    input logic [        DatapathBits-1:0] datapath
+    input logic [        DatapathBits-1:0] datapath,
+
+    input logic [           Gates-1:0]                   gate_enable,
+    input logic [           Gates-1:0]                   gate_clk,
+    input logic [  GammaIssueBits-1:0]                   gamma_issue_group,
+    input logic [GammaProductBits-1:0]                   gamma_product_group,
+    input logic [ GammaResultBits-1:0]                   gamma_result_group,
+    input logic [       HoldGates-1:0][   PointBits-1:0] gamma_hold_point,
+    input logic [       HoldGates-1:0][     RowBits-1:0] gamma_hold_row,
+    input logic [                 1:0][   LANE_BITS-1:0] gamma_hold_zero,
+    input logic [   DownIssueBits-1:0]                   down_issue_group,
+    input logic [ DownProductBits-1:0]                   down_product_group,
+    input logic [     UpIssueBits-1:0]                   up_issue_group,
+    input logic [   UpProductBits-1:0]                   up_product_group,
+    input logic [                 1:0][UpFilterBits-1:0] up_filter_group,
+    input logic [        PackBits-1:0]                   pack_group
 );
+
+  localparam int GammaIssueGate = 0;
+  localparam int GammaProductGate = 1;
+  localparam int GammaResultGate = 2;
+  localparam int DownIssueGate = 3;
+  localparam int DownProductGate = 4;
+  localparam int UpIssueGate = 5;
+  localparam int UpProductGate = 6;
+  localparam int UpFilterGate = 7;
+  localparam int PackGate = 9;
+  localparam int PointGate = 10;
+  localparam int RowGate = PointGate + HoldGates;
 
   logic slot_empty;
 
@@ -57,6 +99,102 @@ module fbd_pixel_checker
   // idle slot
   assert_idle_datapath_stable :
   assert property (@(posedge clk) disable iff (!rst_n) slot_empty |=> $stable(datapath));
+
+  // The toggles are read through this vector, because the simulator took a wrong sampled value of a
+  // generate-local flop in $changed and $stable.
+  logic [Gates-1:0] pulse;
+
+  // clock gates: one gated pulse in every enabled cycle and none otherwise
+  for (genvar gate = 0; gate < Gates; gate++) begin : g_gate
+    logic pulse_q;
+
+    // The toggle has no reset, so that it changes only on a gated pulse. Its first pulse turns an
+    // unknown start value into a one.
+    always_ff @(posedge gate_clk[gate]) begin
+      pulse_q <= pulse_q !== 1'b1;
+    end
+
+    assign pulse[gate] = pulse_q;
+
+    assert_gate_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) gate_enable[gate] |=> $changed(
+        pulse[gate]
+    ));
+
+    assert_gate_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) !gate_enable[gate] |=> $stable(
+        pulse[gate]
+    ));
+  end
+
+  // gated groups hold while their enable is low
+  assert_gamma_issue_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !gate_enable[GammaIssueGate] |=> $stable(
+      gamma_issue_group
+  ));
+
+  assert_gamma_product_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !gate_enable[GammaProductGate] |=> $stable(
+      gamma_product_group
+  ));
+
+  assert_gamma_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !gate_enable[GammaResultGate] |=> $stable(
+      gamma_result_group
+  ));
+
+  assert_down_issue_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !gate_enable[DownIssueGate] |=> $stable(
+      down_issue_group
+  ));
+
+  assert_down_product_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !gate_enable[DownProductGate] |=> $stable(
+      down_product_group
+  ));
+
+  assert_up_issue_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !gate_enable[UpIssueGate] |=> $stable(
+      up_issue_group
+  ));
+
+  assert_up_product_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !gate_enable[UpProductGate] |=> $stable(
+      up_product_group
+  ));
+
+  assert_pack_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !gate_enable[PackGate] |=> $stable(
+      pack_group
+  ));
+
+  for (genvar component = 0; component < 2; component++) begin : g_up_filter
+    assert_up_filter_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !gate_enable[UpFilterGate+component] |=> $stable(
+        up_filter_group[component]
+    ));
+  end
+
+  // hold registers, entry-major as in the slot
+  for (genvar hold = 0; hold < HoldGates; hold++) begin : g_hold
+    assert_hold_point_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !gate_enable[PointGate+hold] |=> $stable(
+        gamma_hold_point[hold]
+    ));
+
+    assert_hold_row_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !gate_enable[RowGate+hold] |=> $stable(
+        gamma_hold_row[hold]
+    ));
+
+    if (hold % Halves == 0) begin : g_zero
+      assert_hold_zero_held :
+      assert property (@(posedge clk) disable iff (!rst_n) !gate_enable[PointGate+hold] |=> $stable(
+          gamma_hold_zero[hold/Halves]
+      ));
+    end
+  end
 
   // table reads
   for (genvar half = 0; half < Halves; half++) begin : g_half
@@ -141,13 +279,72 @@ bind fbd_pixel fbd_pixel_checker #(
       u_chroma_down.previous_q[1],
       u_chroma_down.tail_q[0],
       u_chroma_down.tail_q[1],
-      u_chroma_up.current_q[0],
-      u_chroma_up.current_q[1],
-      u_chroma_up.previous_q[0],
-      u_chroma_up.previous_q[1],
-      u_chroma_up.tail_q[0],
-      u_chroma_up.tail_q[1],
+      u_chroma_up.g_component[0].current_q,
+      u_chroma_up.g_component[1].current_q,
+      u_chroma_up.g_component[0].previous_q,
+      u_chroma_up.g_component[1].previous_q,
+      u_chroma_up.g_component[0].tail_q,
+      u_chroma_up.g_component[1].tail_q,
       u_chroma_up.even_q,
       pack_result_q
-    })
+    }),
+    .gate_enable({
+      u_gamma.row_enable,
+      u_gamma.point_enable,
+      pack_issue,
+      u_chroma_up.g_component[1].component_issue,
+      u_chroma_up.g_component[0].component_issue,
+      u_chroma_up.multiply,
+      u_chroma_up.issue,
+      u_chroma_down.multiply,
+      u_chroma_down.issue,
+      u_gamma.add,
+      u_gamma.multiply,
+      u_gamma.gamma_issue
+    }),
+    .gate_clk({
+      u_gamma.row_clk,
+      u_gamma.point_clk,
+      pack_clk,
+      u_chroma_up.g_component[1].filter_clk,
+      u_chroma_up.g_component[0].filter_clk,
+      u_chroma_up.product_clk,
+      u_chroma_up.issue_clk,
+      u_chroma_down.product_clk,
+      u_chroma_down.issue_clk,
+      u_gamma.result_clk,
+      u_gamma.product_clk,
+      u_gamma.issue_clk
+    }),
+    .gamma_issue_group({
+      u_gamma.operand_q, u_gamma.read_bank_q, u_gamma.read_table_q, u_gamma.read_entry_q
+    }),
+    .gamma_product_group({u_gamma.product_q, u_gamma.zero_value_q}),
+    .gamma_result_group(u_gamma.result_low_q),
+    .gamma_hold_point(u_gamma.hold_point),
+    .gamma_hold_row(u_gamma.hold_row),
+    .gamma_hold_zero(u_gamma.hold_zero),
+    .down_issue_group({
+      u_chroma_down.current_q,
+      u_chroma_down.previous_q,
+      u_chroma_down.tail_q,
+      u_chroma_down.coefficients_q,
+      u_chroma_down.multiply_vd_q
+    }),
+    .down_product_group({u_chroma_down.product_q, u_chroma_down.sum_vd_q, u_chroma_down.shift_q}),
+    .up_issue_group({
+      u_chroma_up.coefficients_q, u_chroma_up.multiply_component_q, u_chroma_up.multiply_vd_q
+    }),
+    .up_product_group({
+      u_chroma_up.even_q, u_chroma_up.product_q, u_chroma_up.sum_vd_q, u_chroma_up.shift_q
+    }),
+    .up_filter_group({
+      u_chroma_up.g_component[1].current_q,
+      u_chroma_up.g_component[1].previous_q,
+      u_chroma_up.g_component[1].tail_q,
+      u_chroma_up.g_component[0].current_q,
+      u_chroma_up.g_component[0].previous_q,
+      u_chroma_up.g_component[0].tail_q
+    }),
+    .pack_group({pack_result_q, pack_vd_q})
 );

@@ -1,7 +1,9 @@
 module fbd_stream_in_checker
   import fbd_pkg::*;
 #(
-    parameter int unsigned LANES = LANES_DEFAULT
+    parameter int unsigned LANES = LANES_DEFAULT,
+    localparam int unsigned Entries = 3,
+    localparam int unsigned RingBeats = Entries * LANES * COMPONENTS_MAX / AXIS_LANES
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -23,7 +25,17 @@ module fbd_stream_in_checker
     input logic                       line_long,
     input logic [                6:0] fifo_count,
     input logic [                6:0] held,
-    input logic [                6:0] held_last
+    input logic [                6:0] held_last,
+
+    input logic [1:0] read_pointer,
+    input logic [1:0] write_pointer,
+    input logic [1:0] op_entry,
+    input logic       capture,
+    input logic       finish,
+
+    input logic [RingBeats-1:0]                ring_enable,
+    input logic [RingBeats-1:0]                ring_clk,
+    input logic [RingBeats-1:0][AXIS_BITS-1:0] ring_data
 );
 
   localparam int unsigned HeldMax = IN_FIFO_DEPTH + 3 * LANES * COMPONENTS_MAX / AXIS_LANES;
@@ -83,6 +95,45 @@ module fbd_stream_in_checker
       {pop_e, wff_wait, pop_ready, wfl_ready, wff_ready, line_short, line_long}
   ));
 
+  // the unpacker's entry indices never reach 3
+  assert_read_pointer_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) read_pointer < 2'(Entries));
+
+  assert_write_pointer_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) write_pointer < 2'(Entries));
+
+  assert_op_entry_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) capture || finish |-> op_entry < 2'(Entries));
+
+  // The toggles are read through this vector, because the simulator took a wrong sampled value of a
+  // generate-local flop in $changed and $stable.
+  logic [RingBeats-1:0] pulse;
+
+  // group ring clock gates, one per beat
+  for (genvar beat = 0; beat < RingBeats; beat++) begin : g_ring_beat
+    logic pulse_q;
+
+    // The toggle has no reset, so that it changes only on a gated pulse. Its first pulse turns an
+    // unknown start value into a one.
+    always_ff @(posedge ring_clk[beat]) begin
+      pulse_q <= pulse_q !== 1'b1;
+    end
+
+    assign pulse[beat] = pulse_q;
+
+    assert_ring_gate_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) ring_enable[beat] |=> $changed(
+        pulse[beat]
+    ));
+
+    assert_ring_gate_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) !ring_enable[beat] |=> $stable(
+        pulse[beat]
+    ) && $stable(
+        ring_data[beat]
+    ));
+  end
+
   // held beats, fifo beats included
   assert_held_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -113,5 +164,13 @@ bind fbd_stream_in fbd_stream_in_checker #(
     .line_long      (stream_in_host_line_long),
     .fifo_count     (stream_in_host_fifo_count),
     .held           (held_q),
-    .held_last      (held_last_q)
+    .held_last      (held_last_q),
+    .read_pointer   (u_unpacker.read_pointer_q),
+    .write_pointer  (u_unpacker.write_pointer_q),
+    .op_entry       (u_unpacker.op_entry_q),
+    .capture        (u_unpacker.capture_q),
+    .finish         (u_unpacker.finish_q),
+    .ring_enable    (u_unpacker.beat_capture),
+    .ring_clk       (u_unpacker.beat_clk),
+    .ring_data      (u_unpacker.group_data)
 );

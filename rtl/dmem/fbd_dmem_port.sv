@@ -96,6 +96,11 @@ module fbd_dmem_port
   logic      [MACRO_INDEX_BITS-1:0] select_q;
   logic      [      MACRO_BITS-1:0] loaded_word_m;
   logic      [      MACRO_BITS-1:0] new_word_m;
+  logic                             modify;
+  logic                             data_load;
+  logic                             request_clk;
+  logic                             data_clk;
+  logic                             old_clk;
 
   assign macros_r = macro_footprint(
       req.size, req.addr[2+:MACRO_INDEX_BITS], BeatMask, BeatAlign, VectorMask, VectorAlign
@@ -111,7 +116,14 @@ module fbd_dmem_port
   assign data_r = req.size == MEM_WORD ? {DATA_WORDS{req.wdata[MACRO_BITS-1:0]}} :
       req.wdata[DATA_BITS-1:0];
 
-  always_ff @(posedge clk) begin
+  fbd_clock_gate u_clock_gate_request (
+      .clk        (clk),
+      .enable     (transfer),
+      .test_enable(1'b0),
+      .gated_clk  (request_clk)
+  );
+
+  always_ff @(posedge request_clk) begin
     if (transfer) begin
       op_q     <= req.op;
       size_q   <= req.size;
@@ -132,16 +144,33 @@ module fbd_dmem_port
   assign loaded_word_m = hold_words_p[select_q];
   assign new_word_m = op_q == MEM_TAS ? MACRO_BITS'(1) : loaded_word_m + data_q[MACRO_BITS-1:0];
 
-  always_ff @(posedge clk) begin
+  assign modify = slot_q == SLOT_MODIFY;
+  assign data_load = transfer || modify;
+
+  fbd_clock_gate u_clock_gate_data (
+      .clk        (clk),
+      .enable     (data_load),
+      .test_enable(1'b0),
+      .gated_clk  (data_clk)
+  );
+
+  always_ff @(posedge data_clk) begin
     if (transfer) begin
       data_q <= data_r;
-    end else if (slot_q == SLOT_MODIFY) begin
+    end else if (modify) begin
       data_q <= {DATA_WORDS{new_word_m}};
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (slot_q == SLOT_MODIFY) begin
+  fbd_clock_gate u_clock_gate_old (
+      .clk        (clk),
+      .enable     (modify),
+      .test_enable(1'b0),
+      .gated_clk  (old_clk)
+  );
+
+  always_ff @(posedge old_clk) begin
+    if (modify) begin
       old_q <= loaded_word_m;
     end
   end

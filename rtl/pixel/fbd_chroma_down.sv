@@ -29,31 +29,34 @@ module fbd_chroma_down
   typedef logic signed [LANE_BITS-1:0] sample_t;
   typedef logic signed [ProductBits-1:0] product_t;
 
-  logic                               advance;
-  logic                               issue;
+  logic                                                    advance;
+  logic                                                    issue;
+  logic                                                    issue_clk;
+  logic                                                    multiply;
+  logic                                                    product_clk;
 
   // line position
-  logic         [      CountBits-1:0] remaining_q;
-  logic         [      CountBits-1:0] remaining;
-  logic         [LINE_WIDTH_BITS-1:0] line_width;
+  logic         [      CountBits-1:0]                      remaining_q;
+  logic         [      CountBits-1:0]                      remaining;
+  logic         [LINE_WIDTH_BITS-1:0]                      line_width;
 
   // filter state per component: the newest word, the word before it and the
   // last samples of the word before that
-  sample_t      [          LANES-1:0] incoming         [Components];
-  sample_t      [          LANES-1:0] replicated       [Components];
-  sample_t      [          LANES-1:0] current_q        [Components];
-  sample_t      [          LANES-1:0] previous_q       [Components];
-  sample_t      [           Half-1:0] tail_q           [Components];
-  chroma_down_t                       coefficients_q;
+  sample_t      [          LANES-1:0]                      incoming         [Components];
+  sample_t      [          LANES-1:0]                      replicated       [Components];
+  sample_t      [     Components-1:0][  LANES-1:0]         current_q;
+  sample_t      [     Components-1:0][  LANES-1:0]         previous_q;
+  sample_t      [     Components-1:0][   Half-1:0]         tail_q;
+  chroma_down_t                                            coefficients_q;
 
   // stages
-  logic                               multiply_valid_q;
-  logic                               sum_valid_q;
-  logic         [VREG_INDEX_BITS-1:0] multiply_vd_q;
-  logic         [VREG_INDEX_BITS-1:0] sum_vd_q;
-  logic         [                2:0] shift_q;
-  product_t     [             Half:0] product_next     [Components] [Outputs];
-  product_t     [             Half:0] product_q        [Components] [Outputs];
+  logic                                                    multiply_valid_q;
+  logic                                                    sum_valid_q;
+  logic         [VREG_INDEX_BITS-1:0]                      multiply_vd_q;
+  logic         [VREG_INDEX_BITS-1:0]                      sum_vd_q;
+  logic         [                2:0]                      shift_q;
+  product_t     [     Components-1:0][Outputs-1:0][Half:0] product_next;
+  product_t     [     Components-1:0][Outputs-1:0][Half:0] product_q;
 
   assign advance = !scalar_core_stall;
   assign issue = pixel_down_issue_e && advance;
@@ -92,8 +95,16 @@ module fbd_chroma_down
 
   end
 
+  // issue group
+  fbd_clock_gate u_clock_gate_issue (
+      .clk        (clk),
+      .enable     (issue),
+      .test_enable(1'b0),
+      .gated_clk  (issue_clk)
+  );
+
   // left edge replication at line start
-  always_ff @(posedge clk) begin
+  always_ff @(posedge issue_clk) begin
     if (issue) begin
       for (int component = 0; component < Components; component++) begin
         current_q[component] <= replicated[component];
@@ -108,9 +119,10 @@ module fbd_chroma_down
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge issue_clk) begin
     if (issue) begin
       coefficients_q <= host_pixel_chroma_down;
+      multiply_vd_q  <= pixel_down_vd_e;
     end
   end
 
@@ -122,16 +134,6 @@ module fbd_chroma_down
     end else if (advance) begin
       multiply_valid_q <= issue;
       sum_valid_q <= multiply_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      multiply_vd_q <= pixel_down_vd_e;
-    end
-    if (advance && multiply_valid_q) begin
-      sum_vd_q <= multiply_vd_q;
-      shift_q  <= coefficients_q.shift;
     end
   end
 
@@ -162,9 +164,21 @@ module fbd_chroma_down
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (advance && multiply_valid_q) begin
+  // product group
+  assign multiply = advance && multiply_valid_q;
+
+  fbd_clock_gate u_clock_gate_product (
+      .clk        (clk),
+      .enable     (multiply),
+      .test_enable(1'b0),
+      .gated_clk  (product_clk)
+  );
+
+  always_ff @(posedge product_clk) begin
+    if (multiply) begin
       product_q <= product_next;
+      sum_vd_q  <= multiply_vd_q;
+      shift_q   <= coefficients_q.shift;
     end
   end
 

@@ -28,33 +28,36 @@ module fbd_chroma_up
   typedef logic signed [LANE_BITS-1:0] sample_t;
   typedef logic signed [ProductBits-1:0] product_t;
 
-  logic                             advance;
-  logic                             issue;
-  logic       [LINE_WIDTH_BITS-1:0] line_width;
+  logic                                  advance;
+  logic                                  issue;
+  logic                                  issue_clk;
+  logic                                  multiply;
+  logic                                  product_clk;
+  logic       [LINE_WIDTH_BITS-1:0]      line_width;
 
   // line position and filter state per component
-  logic       [      CountBits-1:0] remaining_q          [Components];
-  logic       [      CountBits-1:0] remaining;
-  sample_t    [        Samples-1:0] incoming;
-  sample_t    [        Samples-1:0] replicated;
-  sample_t                          edge_sample;
-  sample_t    [        Samples-1:0] current_q            [Components];
-  sample_t    [        Samples-1:0] previous_q           [Components];
-  sample_t                          tail_q               [Components];
-  chroma_up_t                       coefficients_q;
-  sample_t    [        Samples+2:0] line;
+  logic       [      CountBits-1:0]      remaining_q          [Components];
+  logic       [      CountBits-1:0]      remaining;
+  sample_t    [        Samples-1:0]      incoming;
+  sample_t    [        Samples-1:0]      replicated;
+  sample_t                               edge_sample;
+  sample_t    [        Samples-1:0]      current              [Components];
+  sample_t    [        Samples-1:0]      previous             [Components];
+  sample_t                               tail                 [Components];
+  chroma_up_t                            coefficients_q;
+  sample_t    [        Samples+2:0]      line;
 
   // stages
-  logic                             multiply_valid_q;
-  logic                             sum_valid_q;
-  logic                             multiply_component_q;
-  logic       [VREG_INDEX_BITS-1:0] multiply_vd_q;
-  logic       [VREG_INDEX_BITS-1:0] sum_vd_q;
-  logic       [                3:0] shift_q;
-  sample_t    [        Samples-1:0] even_next;
-  product_t   [                1:0] product_next         [   Samples];
-  sample_t    [        Samples-1:0] even_q;
-  product_t   [                1:0] product_q            [   Samples];
+  logic                                  multiply_valid_q;
+  logic                                  sum_valid_q;
+  logic                                  multiply_component_q;
+  logic       [VREG_INDEX_BITS-1:0]      multiply_vd_q;
+  logic       [VREG_INDEX_BITS-1:0]      sum_vd_q;
+  logic       [                3:0]      shift_q;
+  sample_t    [        Samples-1:0]      even_next;
+  product_t   [        Samples-1:0][1:0] product_next;
+  sample_t    [        Samples-1:0]      even_q;
+  product_t   [        Samples-1:0][1:0] product_q;
 
   assign advance = !scalar_core_stall;
   assign issue   = pixel_up_issue_e && advance;
@@ -79,7 +82,7 @@ module fbd_chroma_up
 
   // right edge: samples at or past the line width repeat the last sample
   always_comb begin
-    edge_sample = current_q[pixel_up_component_e][Samples-1];
+    edge_sample = current[pixel_up_component_e][Samples-1];
     for (int sample = 0; sample < Samples; sample ++) begin
       if (remaining > CountBits'(2 * sample)) begin
         edge_sample = incoming[sample];
@@ -91,20 +94,50 @@ module fbd_chroma_up
     assign replicated[sample] = (remaining > CountBits'(2 * sample)) ? incoming[sample] : edge_sample;
   end
 
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      current_q[pixel_up_component_e] <= replicated;
-      if (pixel_up_line_start_e) begin
-        previous_q[pixel_up_component_e] <= {Samples{replicated[0]}};
-        tail_q[pixel_up_component_e] <= replicated[0];
-      end else begin
-        previous_q[pixel_up_component_e] <= current_q[pixel_up_component_e];
-        tail_q[pixel_up_component_e] <= previous_q[pixel_up_component_e][Samples-1];
+  // filter state, one gated group per component
+  for (genvar component = 0; component < Components; component++) begin : g_component
+    logic                  component_issue;
+    logic                  filter_clk;
+    sample_t [Samples-1:0] current_q;
+    sample_t [Samples-1:0] previous_q;
+    sample_t               tail_q;
+
+    assign component_issue = issue && (pixel_up_component_e == 1'(component));
+
+    fbd_clock_gate u_clock_gate_filter (
+        .clk        (clk),
+        .enable     (component_issue),
+        .test_enable(1'b0),
+        .gated_clk  (filter_clk)
+    );
+
+    always_ff @(posedge filter_clk) begin
+      if (component_issue) begin
+        current_q <= replicated;
+        if (pixel_up_line_start_e) begin
+          previous_q <= {Samples{replicated[0]}};
+          tail_q <= replicated[0];
+        end else begin
+          previous_q <= current_q;
+          tail_q <= previous_q[Samples-1];
+        end
       end
     end
+
+    assign current[component]  = current_q;
+    assign previous[component] = previous_q;
+    assign tail[component]     = tail_q;
   end
 
-  always_ff @(posedge clk) begin
+  // issue group
+  fbd_clock_gate u_clock_gate_issue (
+      .clk        (clk),
+      .enable     (issue),
+      .test_enable(1'b0),
+      .gated_clk  (issue_clk)
+  );
+
+  always_ff @(posedge issue_clk) begin
     if (issue) begin
       coefficients_q <= host_pixel_chroma_up;
       multiply_component_q <= pixel_up_component_e;
@@ -125,9 +158,7 @@ module fbd_chroma_up
 
   // even pixels take the co-sited sample, odd pixels the four-tap interpolation
   assign line = {
-    current_q[multiply_component_q][1:0],
-    previous_q[multiply_component_q],
-    tail_q[multiply_component_q]
+    current[multiply_component_q][1:0], previous[multiply_component_q], tail[multiply_component_q]
   };
 
   for (genvar sample = 0; sample < Samples; sample ++) begin : g_multiply
@@ -145,8 +176,18 @@ module fbd_chroma_up
     assign product_next[sample] = {outer_product, inner_product};
   end
 
-  always_ff @(posedge clk) begin
-    if (advance && multiply_valid_q) begin
+  // product group
+  assign multiply = advance && multiply_valid_q;
+
+  fbd_clock_gate u_clock_gate_product (
+      .clk        (clk),
+      .enable     (multiply),
+      .test_enable(1'b0),
+      .gated_clk  (product_clk)
+  );
+
+  always_ff @(posedge product_clk) begin
+    if (multiply) begin
       even_q <= even_next;
       product_q <= product_next;
       sum_vd_q <= multiply_vd_q;

@@ -43,48 +43,63 @@ module fbd_gamma
     logic                        zero;
   } gamma_product_t;
 
-  logic                                                       advance;
-  logic                                                       gamma_issue;
+  logic                                                                         advance;
+  logic                                                                         gamma_issue;
 
   // issue
-  logic           [           LANES-1:0][      LANE_BITS-1:0] operand_q;
-  logic                                                       entry_next_q;
-  logic                                                       busy_q;
-  logic                                                       read_bank_q;
-  logic           [GAMMA_TABLE_BITS-1:0]                      read_table_q;
-  logic                                                       read_entry_q;
+  logic           [           LANES-1:0][      LANE_BITS-1:0]                   operand_q;
+  logic                                                                         entry_next_q;
+  logic                                                                         busy_q;
+  logic                                                                         read_bank_q;
+  logic           [GAMMA_TABLE_BITS-1:0]                                        read_table_q;
+  logic                                                                         read_entry_q;
+  logic                                                                         issue_clk;
 
   // table reads, which run whether or not the core is stalled
-  logic           [          Halves-1:0]                      read_half_q;
-  logic           [          Halves-1:0]                      capture_half_q;
-  logic                                                       capture_entry_q;
-  logic                                                       capture_bank_q;
-  logic                                                       read_half;
-  gamma_point_t   [    GAMMA_COPIES-1:0]                      read_point;
-  gamma_point_t   [    GAMMA_COPIES-1:0]                      hold_point_q    [Entries] [Halves];
-  gamma_row_t     [    GAMMA_COPIES-1:0]                      hold_row_q      [Entries] [Halves];
-  logic           [       LANE_BITS-1:0]                      hold_zero_q     [Entries];
+  logic           [          Halves-1:0]                                        read_half_q;
+  logic           [          Halves-1:0]                                        capture_half_q;
+  logic                                                                         capture_entry_q;
+  logic                                                                         capture_bank_q;
+  logic                                                                         read_half;
+  gamma_point_t   [    GAMMA_COPIES-1:0]                                        read_point;
+  gamma_point_t   [         Entries-1:0][         Halves-1:0][GAMMA_COPIES-1:0] hold_point;
+  gamma_row_t     [         Entries-1:0][         Halves-1:0][GAMMA_COPIES-1:0] hold_row;
+  logic           [         Entries-1:0][      LANE_BITS-1:0]                   hold_zero;
+  logic           [         Entries-1:0][         Halves-1:0]                   point_enable;
+  logic           [         Entries-1:0][         Halves-1:0]                   point_clk;
+  logic           [         Entries-1:0][         Halves-1:0]                   row_enable;
+  logic           [         Entries-1:0][         Halves-1:0]                   row_clk;
 
   // issue-cycle stages
-  logic           [            Stages:1]                      stage_valid_q;
-  logic           [            Stages:1]                      stage_entry_q;
-  logic           [            Stages:1][VREG_INDEX_BITS-1:0] stage_vd_q;
+  logic           [            Stages:1]                                        stage_valid_q;
+  logic           [            Stages:1]                                        stage_entry_q;
+  logic           [            Stages:1][VREG_INDEX_BITS-1:0]                   stage_vd_q;
 
   // multiply and add
-  logic                                                       multiply;
-  logic                                                       multiply_entry;
-  logic                                                       multiply_half;
-  gamma_product_t [    GAMMA_COPIES-1:0]                      product_next;
-  gamma_product_t [    GAMMA_COPIES-1:0]                      product_q;
-  logic           [       LANE_BITS-1:0]                      zero_value_q;
-  logic           [    GAMMA_COPIES-1:0][      LANE_BITS-1:0] sum;
-  logic           [    GAMMA_COPIES-1:0][      LANE_BITS-1:0] result_low_q;
+  logic                                                                         multiply;
+  logic                                                                         multiply_entry;
+  logic                                                                         multiply_half;
+  logic                                                                         product_clk;
+  logic                                                                         add;
+  logic                                                                         result_clk;
+  gamma_product_t [    GAMMA_COPIES-1:0]                                        product_next;
+  gamma_product_t [    GAMMA_COPIES-1:0]                                        product_q;
+  logic           [       LANE_BITS-1:0]                                        zero_value_q;
+  logic           [    GAMMA_COPIES-1:0][      LANE_BITS-1:0]                   sum;
+  logic           [    GAMMA_COPIES-1:0][      LANE_BITS-1:0]                   result_low_q;
 
   assign advance = !scalar_core_stall;
   assign gamma_issue = pixel_gamma_issue_e && advance;
 
   // issue
-  always_ff @(posedge clk) begin
+  fbd_clock_gate u_clock_gate_issue (
+      .clk        (clk),
+      .enable     (gamma_issue),
+      .test_enable(1'b0),
+      .gated_clk  (issue_clk)
+  );
+
+  always_ff @(posedge issue_clk) begin
     if (gamma_issue) begin
       operand_q <= vector_pixel_rdata_a;
       read_bank_q <= tables_gamma_active_bank;
@@ -163,18 +178,56 @@ module fbd_gamma
         };
   end
 
-  // hold registers, one per half and entry
-  always_ff @(posedge clk) begin
-    for (int half = 0; half < Halves; half++) begin
-      if (read_half_q[half]) begin
-        hold_point_q[read_entry_q][half] <= read_point;
+  // hold registers, one gated group per entry and half
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_hold_entry
+    for (genvar half = 0; half < Halves; half++) begin : g_hold_half
+      gamma_point_t [GAMMA_COPIES-1:0] point_q;
+      gamma_row_t   [GAMMA_COPIES-1:0] row_q;
+
+      assign point_enable[entry][half] = read_half_q[half] && (read_entry_q == 1'(entry));
+      assign row_enable[entry][half]   = capture_half_q[half] && (capture_entry_q == 1'(entry));
+
+      fbd_clock_gate u_clock_gate_hold_point (
+          .clk        (clk),
+          .enable     (point_enable[entry][half]),
+          .test_enable(1'b0),
+          .gated_clk  (point_clk[entry][half])
+      );
+
+      fbd_clock_gate u_clock_gate_hold_row (
+          .clk        (clk),
+          .enable     (row_enable[entry][half]),
+          .test_enable(1'b0),
+          .gated_clk  (row_clk[entry][half])
+      );
+
+      always_ff @(posedge point_clk[entry][half]) begin
+        if (point_enable[entry][half]) begin
+          point_q <= read_point;
+        end
       end
-      if (capture_half_q[half]) begin
-        hold_row_q[capture_entry_q][half] <= tables_gamma_read_data;
+
+      always_ff @(posedge row_clk[entry][half]) begin
+        if (row_enable[entry][half]) begin
+          row_q <= tables_gamma_read_data;
+        end
       end
-    end
-    if (read_half_q[0]) begin
-      hold_zero_q[read_entry_q] <= tables_gamma_zero[read_table_q];
+
+      assign hold_point[entry][half] = point_q;
+      assign hold_row[entry][half]   = row_q;
+
+      // the zero value is taken with the first half
+      if (half == 0) begin : g_zero
+        logic [LANE_BITS-1:0] zero_q;
+
+        always_ff @(posedge point_clk[entry][half]) begin
+          if (point_enable[entry][half]) begin
+            zero_q <= tables_gamma_zero[read_table_q];
+          end
+        end
+
+        assign hold_zero[entry] = zero_q;
+      end
     end
   end
 
@@ -212,11 +265,11 @@ module fbd_gamma
     logic signed  [LANE_BITS+GAMMA_FRACTION_BITS-1:0] product;
 
     if (Halves > 1) begin : g_two_halves
-      assign point = hold_point_q[multiply_entry][multiply_half][copy];
-      assign row   = hold_row_q[multiply_entry][multiply_half][copy];
+      assign point = hold_point[multiply_entry][multiply_half][copy];
+      assign row   = hold_row[multiply_entry][multiply_half][copy];
     end else begin : g_one_half
-      assign point = hold_point_q[multiply_entry][0][copy];
-      assign row   = hold_row_q[multiply_entry][0][copy];
+      assign point = hold_point[multiply_entry][0][copy];
+      assign row   = hold_row[multiply_entry][0][copy];
     end
 
     assign fraction = {1'b0, point.fraction};
@@ -233,10 +286,17 @@ module fbd_gamma
         };
   end
 
-  always_ff @(posedge clk) begin
+  fbd_clock_gate u_clock_gate_product (
+      .clk        (clk),
+      .enable     (multiply),
+      .test_enable(1'b0),
+      .gated_clk  (product_clk)
+  );
+
+  always_ff @(posedge product_clk) begin
     if (multiply) begin
       product_q <= product_next;
-      zero_value_q <= hold_zero_q[multiply_entry];
+      zero_value_q <= hold_zero[multiply_entry];
     end
   end
 
@@ -263,8 +323,17 @@ module fbd_gamma
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (advance && stage_valid_q[AddStage]) begin
+  assign add = advance && stage_valid_q[AddStage];
+
+  fbd_clock_gate u_clock_gate_result (
+      .clk        (clk),
+      .enable     (add),
+      .test_enable(1'b0),
+      .gated_clk  (result_clk)
+  );
+
+  always_ff @(posedge result_clk) begin
+    if (add) begin
       result_low_q <= sum;
     end
   end

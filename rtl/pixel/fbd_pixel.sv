@@ -73,6 +73,7 @@ module fbd_pixel
   lane_t [          LANES-1:0]                      pack_result;
   lane_t [          LANES-1:0]                      pack_result_q;
   logic                                             pack_valid_q;
+  logic                                             pack_clk;
   logic  [VREG_INDEX_BITS-1:0]                      pack_vd_q;
   logic                                             unused_reserved_e;
 
@@ -201,7 +202,14 @@ module fbd_pixel
     end
   end
 
-  always_ff @(posedge clk) begin
+  fbd_clock_gate u_clock_gate_pack (
+      .clk        (clk),
+      .enable     (pack_issue),
+      .test_enable(1'b0),
+      .gated_clk  (pack_clk)
+  );
+
+  always_ff @(posedge pack_clk) begin
     if (pack_issue) begin
       pack_result_q <= pack_result;
       pack_vd_q <= scalar_pixel_instr_e.vd;

@@ -40,55 +40,57 @@ module fbd_unpacker
   localparam int unsigned UsedBits = 2;
 
   // group entries
-  logic [    AXIS_BITS-1:0] data_q           [        Entries] [GroupSlots];
-  logic [SlotCountBits-1:0] beats_q          [        Entries];
-  logic [LaneCountBits-1:0] lanes_q          [        Entries];
-  logic [      Entries-1:0] frame_start_q;
-  logic [      Entries-1:0] has_last_q;
-  logic [      Entries-1:0] complete_q;
+  logic [      Entries-1:0][GroupSlots-1:0][AXIS_BITS-1:0] group_data;
+  logic [      Entries-1:0][GroupSlots-1:0]                beat_capture;
+  logic [      Entries-1:0][GroupSlots-1:0]                beat_clk;
+  logic [SlotCountBits-1:0]                                beats_q          [        Entries];
+  logic [LaneCountBits-1:0]                                lanes_q          [        Entries];
+  logic [      Entries-1:0]                                frame_start_q;
+  logic [      Entries-1:0]                                has_last_q;
+  logic [      Entries-1:0]                                complete_q;
 
-  logic [    EntryBits-1:0] write_pointer_q;
-  logic [    EntryBits-1:0] read_pointer_q;
-  logic [     UsedBits-1:0] used_q;
-  logic [              1:0] component_q;
+  logic [    EntryBits-1:0]                                write_pointer_q;
+  logic [    EntryBits-1:0]                                read_pointer_q;
+  logic [     UsedBits-1:0]                                used_q;
+  logic [              1:0]                                component_q;
 
   // line and group position
-  logic                     line_active_q;
-  logic                     padding_q;
-  logic                     group_open_q;
-  logic [    PixelBits-1:0] pixels_left_q;
-  logic [ContainerBits-1:0] group_left_q;
-  logic [     SlotBits-1:0] slot_q;
+  logic                                                    line_active_q;
+  logic                                                    padding_q;
+  logic                                                    group_open_q;
+  logic [    PixelBits-1:0]                                pixels_left_q;
+  logic [ContainerBits-1:0]                                group_left_q;
+  logic [     SlotBits-1:0]                                slot_q;
 
-  logic                     line_active_next;
-  logic                     padding_next;
-  logic                     group_open_next;
-  logic [    PixelBits-1:0] pixels_left_next;
-  logic [ContainerBits-1:0] group_left_next;
-  logic [     SlotBits-1:0] slot_next;
+  logic                                                    line_active_next;
+  logic                                                    padding_next;
+  logic                                                    group_open_next;
+  logic [    PixelBits-1:0]                                pixels_left_next;
+  logic [ContainerBits-1:0]                                group_left_next;
+  logic [     SlotBits-1:0]                                slot_next;
 
-  logic                     entry_free;
-  logic [    PixelBits-1:0] line_pixels;
-  logic [LaneCountBits-1:0] group_pixels;
-  logic [ContainerBits-1:0] group_containers;
-  logic [    PixelBits-1:0] pixels_after;
-  logic                     read;
-  logic                     allocate;
-  logic                     finish;
+  logic                                                    entry_free;
+  logic [    PixelBits-1:0]                                line_pixels;
+  logic [LaneCountBits-1:0]                                group_pixels;
+  logic [ContainerBits-1:0]                                group_containers;
+  logic [    PixelBits-1:0]                                pixels_after;
+  logic                                                    read;
+  logic                                                    allocate;
+  logic                                                    finish;
 
   // capture stage
-  logic                     capture_q;
-  logic                     finish_q;
-  logic [    EntryBits-1:0] op_entry_q;
-  logic [     SlotBits-1:0] op_slot_q;
+  logic                                                    capture_q;
+  logic                                                    finish_q;
+  logic [    EntryBits-1:0]                                op_entry_q;
+  logic [     SlotBits-1:0]                                op_slot_q;
 
   // pop side
-  logic                     consume;
-  logic                     discard;
-  logic                     release_entry;
-  logic [   GroupSlots-1:0] slot_valid;
-  logic [    LANE_BITS-1:0] container        [GroupContainers];
-  logic [    LANE_BITS-1:0] lane_value       [          LANES];
+  logic                                                    consume;
+  logic                                                    discard;
+  logic                                                    release_entry;
+  logic [   GroupSlots-1:0]                                slot_valid;
+  logic [    LANE_BITS-1:0]                                container        [GroupContainers];
+  logic [    LANE_BITS-1:0]                                lane_value       [          LANES];
 
   function automatic logic [EntryBits-1:0] next_entry(input logic [EntryBits-1:0] entry);
     return (entry == EntryBits'(Entries - 1)) ? '0 : entry + 1'b1;
@@ -262,14 +264,29 @@ module fbd_unpacker
   end
 
   // every launched fifo read is captured in the next cycle
-  // The constant indices keep the group ring as enabled flops; an indexed write would make it a memory.
-  always_ff @(posedge clk) begin
-    for (int entry = 0; entry < Entries; entry++) begin
-      for (int slot = 0; slot < GroupSlots; slot++) begin
-        if (capture_q && op_entry_q == EntryBits'(entry) && op_slot_q == SlotBits'(slot)) begin
-          data_q[entry][slot] <= fifo_unpacker_read_data;
+  // Each beat of the group ring is its own enabled and gated register. An indexed write would make the
+  // ring a memory.
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_ring_entry
+    for (genvar slot = 0; slot < GroupSlots; slot++) begin : g_ring_slot
+      logic [AXIS_BITS-1:0] data_q;
+
+      assign beat_capture[entry][slot] = capture_q && (op_entry_q == EntryBits'(entry)) &&
+          (op_slot_q == SlotBits'(slot));
+
+      fbd_clock_gate u_clock_gate_group_ring (
+          .clk        (clk),
+          .enable     (beat_capture[entry][slot]),
+          .test_enable(1'b0),
+          .gated_clk  (beat_clk[entry][slot])
+      );
+
+      always_ff @(posedge beat_clk[entry][slot]) begin
+        if (beat_capture[entry][slot]) begin
+          data_q <= fifo_unpacker_read_data;
         end
       end
+
+      assign group_data[entry][slot] = data_q;
     end
   end
 
@@ -297,7 +314,7 @@ module fbd_unpacker
     end
     for (int index = 0; index < GroupContainers; index++) begin
       container[index] = slot_valid[index/AXIS_LANES] ?
-          data_q[read_pointer_q][index/AXIS_LANES][LANE_BITS*(index%AXIS_LANES)+:LANE_BITS] : '0;
+          group_data[read_pointer_q][index/AXIS_LANES][LANE_BITS*(index%AXIS_LANES)+:LANE_BITS] : '0;
     end
   end
 

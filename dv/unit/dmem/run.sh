@@ -7,6 +7,7 @@ unit=dv/unit/dmem
 sources=(
   rtl/fbd_pkg.sv
   rtl/dmem/fbd_dmem_pkg.sv
+  rtl/common/fbd_clock_gate.sv
   rtl/common/fbd_ram_sp.sv
 )
 for file in rtl/dmem/*.sv; do

@@ -7,6 +7,7 @@ LANE_CONFIGS := 16 32
 
 SOURCES := \
 	rtl/fbd_pkg.sv \
+	rtl/common/fbd_clock_gate.sv \
 	rtl/common/fbd_ram_sp.sv \
 	rtl/dmem/fbd_dmem_pkg.sv \
 	rtl/dmem/fbd_dmem_port.sv \

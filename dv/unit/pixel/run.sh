@@ -7,6 +7,7 @@ unit=dv/unit/pixel
 sources=(
   rtl/fbd_pkg.sv
   rtl/pixel/fbd_pixel_pkg.sv
+  rtl/common/fbd_clock_gate.sv
   rtl/common/fbd_ram_sp.sv
   rtl/pixel/fbd_gamma_tables.sv
   rtl/pixel/fbd_gamma.sv

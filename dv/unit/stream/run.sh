@@ -7,6 +7,7 @@ unit=dv/unit/stream
 
 in_sources=(
   rtl/fbd_pkg.sv
+  rtl/common/fbd_clock_gate.sv
   rtl/common/fbd_ram_1r1w.sv
   rtl/stream/fbd_unpacker.sv
   rtl/stream/fbd_stream_in.sv
