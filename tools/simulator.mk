@@ -27,3 +27,36 @@ simulator-top:
 	done; \
 	echo "simulator: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+SIMULATOR_DMEM_LANES := 32 16
+SIMULATOR_DMEM_SOURCES = dv/unit/dmem/lint_waivers.vlt rtl/fbd_pkg.sv rtl/dmem/fbd_dmem_pkg.sv \
+	rtl/common/fbd_clock_gate.sv rtl/common/fbd_ram_sp.sv $(filter-out %_pkg.sv,$(wildcard rtl/dmem/*.sv)) \
+	dv/sva/fbd_dmem_checker.sv
+SIMULATOR_DMEM_HARNESS = $(addprefix $(CURDIR)/dv/unit/dmem/,fbd_dmem_tb.cpp arbiter_model.cpp transaction_checker.cpp)
+
+# The arbiter testbench under the second simulator with assertions on, so the ownership and bound
+# properties that the formal run proves are also checked here. A run passes only on exit 0 and a
+# summary line with no failures.
+.PHONY: simulator-dmem
+simulator-dmem:
+	@passed=0; failed=0; \
+	for lanes in $(SIMULATOR_DMEM_LANES); do \
+		directory=$(SIMULATOR_BUILD)/dmem/lanes$$lanes; \
+		mkdir -p $$directory; \
+		if ! $(POPPY) verilate --cc --exe --build -j $(JOBS) --assert -Wall --x-assign unique --x-initial unique \
+			-GLANES=$$lanes --top-module fbd_dmem --Mdir $$directory/obj -o ../Vfbd_dmem \
+			-CFLAGS "-O1 -std=c++17 -DTB_RESET=rst_n -DTB_LANES=$$lanes -I$(CURDIR)/dv/unit/dmem" \
+			$(SIMULATOR_DMEM_SOURCES) $(SIMULATOR_DMEM_HARNESS) > $$directory/build.log 2>&1; then \
+			failed=$$((failed + 1)); echo "FAIL dmem lanes$$lanes: build"; tail -20 $$directory/build.log; \
+			continue; \
+		fi; \
+		$$directory/Vfbd_dmem +verilator+rand+reset+2 +verilator+seed+$$lanes > $$directory/run.log 2>&1; \
+		code=$$?; \
+		if [ $$code -eq 0 ] && grep -qE '^dmem: [1-9][0-9]* passed, 0 failed$$' $$directory/run.log; then \
+			passed=$$((passed + 1)); \
+		else \
+			failed=$$((failed + 1)); echo "FAIL dmem lanes$$lanes: exit $$code"; tail -20 $$directory/run.log; \
+		fi; \
+	done; \
+	echo "simulator dmem: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0

@@ -27,8 +27,22 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -forma
 report_checks -path_delay min -group_path_count 10 -endpoint_path_count 1 -format json > $report_base.hold.json
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -fields {fanout} -digits 1 > $report_base.setup.txt
 
+# core stall, worst path through the stall OR
+set stall_pins [get_pins {u_core/u_scalar/scalar_core_stall u_core/u_scalar/scalar_fetch_stall}]
+report_checks -path_delay max -through $stall_pins -fields {fanout cap slew} -digits 1 > $report_base.stall.txt
+
+# clock gates, and latches that a wrapper left in its simulation view would add
+set gates [open $report_base.gates w]
+puts $gates "period [get_property [get_clocks clk] period]"
+foreach pattern {ICG* DHL* DLL*} {
+  foreach cell [get_cells -hierarchical -filter "ref_name =~ $pattern" *] {
+    puts $gates "cell [get_full_name $cell] [get_property $cell ref_name]"
+  }
+}
+close $gates
+
 # unit groups
-set units {u_core/u_fetch u_core/u_scalar u_core/u_vector u_core/u_window u_host u_stream_in u_stream_out}
+set units {u_core/u_fetch u_core/u_scalar u_core/u_vector u_core/u_window u_core/u_pixel u_host u_stream_in u_stream_out u_dmem}
 set leaf_cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
 
 foreach unit $units {
