@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/draw.sh [CONTROL_ROWS DATAPATH_ROWS]
+# usage: dv/mutants/draw.sh [CONTROL_ROWS DATAPATH_ROWS [UNIT...]]
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -8,17 +8,18 @@ table=dv/mutants/table.csv
 work=build/mutants/draw
 
 # rows already drawn stay, so a second draw must say how many rows to add
-if [ -e "$table" ] && [ $# -ne 2 ]; then
+if [ -e "$table" ] && [ $# -lt 2 ]; then
   echo "draw: $table exists; give the number of control and datapath rows to add" >&2
   exit 1
 fi
 control_rows=${1:-15}
 datapath_rows=${2:-15}
+shift $(($# < 2 ? $# : 2))
 
 # lines are drawn from the last commit, never from edits in progress
 mkdir -p "$work"
 python3 dv/mutants/mutate.py tree --revision HEAD --tree "$work/tree"
-python3 dv/mutants/mutate.py pool --tree "$work/tree" >"$work/pool.tsv"
+python3 dv/mutants/mutate.py pool --tree "$work/tree" --units "$@" >"$work/pool.tsv"
 
 # rows follow lines that moved, and leave when their line is gone
 if [ -e "$table" ]; then

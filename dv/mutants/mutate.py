@@ -2,6 +2,7 @@
 
 import argparse
 import csv
+import glob
 import os
 import re
 import shutil
@@ -11,144 +12,55 @@ import sys
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE_COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 
-UNIT_FILES = {
-    "fetch": [
-        "rtl/core/fbd_fetch.sv",
-        "rtl/core/fbd_loop_stack.sv",
-        "rtl/core/fbd_loop_buffer.sv",
-    ],
-    "scalar": [
-        "rtl/core/fbd_scalar.sv",
-        "rtl/core/fbd_decode.sv",
-        "rtl/core/fbd_scalar_alu.sv",
-        "rtl/core/fbd_lsu.sv",
-        "rtl/core/fbd_write_scoreboard.sv",
-        "rtl/core/fbd_sequencer.sv",
-        "rtl/core/fbd_scalar_regfile.sv",
-    ],
-    "vector": [
-        "rtl/core/fbd_vector.sv",
-        "rtl/core/fbd_vrf.sv",
-        "rtl/core/fbd_dot_operands.sv",
-        "rtl/core/fbd_valu.sv",
-        "rtl/core/fbd_mac_lane.sv",
-    ],
-    "window": [
-        "rtl/core/fbd_window.sv",
-        "rtl/core/fbd_window_row.sv",
-    ],
-    "stream": [
-        "rtl/stream/fbd_stream_in.sv",
-        "rtl/stream/fbd_stream_out.sv",
-        "rtl/stream/fbd_unpacker.sv",
-    ],
-    "host": [
-        "rtl/host/fbd_axil_slave.sv",
-        "rtl/host/fbd_host.sv",
-        "rtl/host/fbd_host_imem.sv",
-        "rtl/host/fbd_host_dmem.sv",
-        "rtl/host/fbd_host_regs.sv",
-    ],
+# top modules, testbench lint waivers and packages, and rtl files of each unit (a * takes every file but packages)
+UNITS = {
+    "fetch": (
+        "fbd_fetch",
+        "rtl/lint_waivers.vlt dv/unit/fetch/lint_waivers.vlt",
+        "rtl/core/fbd_fetch.sv rtl/core/fbd_loop_stack.sv rtl/core/fbd_loop_buffer.sv",
+    ),
+    "scalar": (
+        "fbd_scalar",
+        "rtl/lint_waivers.vlt rtl/core/fbd_scalar_pkg.sv",
+        """rtl/core/fbd_scalar.sv rtl/core/fbd_decode.sv rtl/core/fbd_scalar_alu.sv rtl/core/fbd_lsu.sv
+        rtl/core/fbd_write_scoreboard.sv rtl/core/fbd_sequencer.sv rtl/core/fbd_scalar_regfile.sv""",
+    ),
+    "vector": (
+        "fbd_vector",
+        "dv/unit/vector/lint_waivers.vlt",
+        """rtl/core/fbd_vector.sv rtl/core/fbd_vrf.sv rtl/core/fbd_dot_operands.sv rtl/core/fbd_valu.sv
+        rtl/core/fbd_mac_lane.sv""",
+    ),
+    "window": (
+        "fbd_window",
+        "dv/unit/window/lint_waivers.vlt rtl/lint_waivers.vlt",
+        "rtl/core/fbd_window.sv rtl/core/fbd_window_row.sv",
+    ),
+    "stream": (
+        "fbd_stream_in fbd_stream_out",
+        "dv/unit/stream/lint_waivers.vlt",
+        "rtl/stream/fbd_stream_in.sv rtl/stream/fbd_stream_out.sv rtl/stream/fbd_unpacker.sv",
+    ),
+    "host": (
+        "fbd_host",
+        "dv/unit/host/lint_waivers.vlt",
+        """rtl/host/fbd_axil_slave.sv rtl/host/fbd_host.sv rtl/host/fbd_host_imem.sv rtl/host/fbd_host_dmem.sv
+        rtl/host/fbd_host_regs.sv""",
+    ),
+    "pixel": (
+        "fbd_pixel",
+        "rtl/lint_waivers.vlt dv/unit/pixel/lint_waivers.vlt rtl/pixel/fbd_pixel_pkg.sv",
+        """rtl/pixel/fbd_pixel.sv rtl/pixel/fbd_gamma.sv rtl/pixel/fbd_gamma_tables.sv rtl/pixel/fbd_chroma_down.sv
+        rtl/pixel/fbd_chroma_up.sv""",
+    ),
+    "dmem": (
+        "fbd_dmem",
+        "dv/unit/dmem/lint_waivers.vlt rtl/dmem/fbd_dmem_pkg.sv",
+        "rtl/dmem/fbd_dmem.sv rtl/dmem/fbd_dmem_arbiter.sv rtl/dmem/fbd_dmem_bank.sv rtl/dmem/fbd_dmem_port.sv",
+    ),
+    "dma": ("fbd_dma", "dv/unit/dma/lint_waivers.vlt rtl/dma/*_pkg.sv", "rtl/dma/*.sv"),
 }
-
-# each unit is linted alone, as its own testbench builds it, and inside the top level
-UNIT_LINTS = {
-    "fetch": [
-        (
-            "fbd_fetch",
-            [
-                "rtl/lint_waivers.vlt",
-                "dv/unit/fetch/lint_waivers.vlt",
-                "rtl/fbd_pkg.sv",
-                "rtl/common/fbd_ram_sp.sv",
-                "rtl/common/fbd_ram_1r1w.sv",
-                "rtl/core/fbd_loop_stack.sv",
-                "rtl/core/fbd_loop_buffer.sv",
-                "rtl/core/fbd_fetch.sv",
-            ],
-        )
-    ],
-    "scalar": [
-        (
-            "fbd_scalar",
-            [
-                "rtl/lint_waivers.vlt",
-                "rtl/fbd_pkg.sv",
-                "rtl/core/fbd_scalar_pkg.sv",
-                "rtl/core/fbd_decode.sv",
-                "rtl/core/fbd_scalar_alu.sv",
-                "rtl/core/fbd_scalar_regfile.sv",
-                "rtl/core/fbd_lsu.sv",
-                "rtl/core/fbd_write_scoreboard.sv",
-                "rtl/core/fbd_sequencer.sv",
-                "rtl/core/fbd_scalar.sv",
-            ],
-        )
-    ],
-    "vector": [
-        (
-            "fbd_vector",
-            [
-                "dv/unit/vector/lint_waivers.vlt",
-                "rtl/fbd_pkg.sv",
-                "rtl/core/fbd_vrf.sv",
-                "rtl/core/fbd_dot_operands.sv",
-                "rtl/core/fbd_valu.sv",
-                "rtl/core/fbd_mac_lane.sv",
-                "rtl/core/fbd_vector.sv",
-            ],
-        )
-    ],
-    "window": [
-        (
-            "fbd_window",
-            [
-                "dv/unit/window/lint_waivers.vlt",
-                "rtl/lint_waivers.vlt",
-                "rtl/fbd_pkg.sv",
-                "rtl/common/fbd_ram_sp.sv",
-                "rtl/core/fbd_window_row.sv",
-                "rtl/core/fbd_window.sv",
-            ],
-        )
-    ],
-    "stream": [
-        (
-            "fbd_stream_in",
-            [
-                "dv/unit/stream/lint_waivers.vlt",
-                "rtl/fbd_pkg.sv",
-                "rtl/common/fbd_ram_1r1w.sv",
-                "rtl/stream/fbd_unpacker.sv",
-                "rtl/stream/fbd_stream_in.sv",
-            ],
-        ),
-        (
-            "fbd_stream_out",
-            [
-                "dv/unit/stream/lint_waivers.vlt",
-                "rtl/fbd_pkg.sv",
-                "rtl/stream/fbd_stream_out.sv",
-            ],
-        ),
-    ],
-    "host": [
-        (
-            "fbd_host",
-            [
-                "dv/unit/host/lint_waivers.vlt",
-                "rtl/fbd_pkg.sv",
-                "rtl/host/fbd_axil_slave.sv",
-                "rtl/host/fbd_host_imem.sv",
-                "rtl/host/fbd_host_dmem.sv",
-                "rtl/host/fbd_host_regs.sv",
-                "rtl/host/fbd_host.sv",
-            ],
-        )
-    ],
-}
-
-TOP_LINT = ("fbd_top", ["rtl/lint_waivers.vlt", "-f", "rtl/fbd_top.f"])
+TOP_LINT = "rtl/lint_waivers.vlt -f rtl/fbd_top.f"
 
 CONTROL_NAME = re.compile(
     r"valid|ready|enable|_en$|^en_|count|state|pointer|ptr|stall|busy|full|empty|level|credit|"
@@ -169,6 +81,11 @@ DECLARATION = re.compile(
     r"^[A-Za-z_]\w*(::\w+)?\s+(signed\s+|unsigned\s+)?(\[[^\]]*\]\s*)*[A-Za-z_]\w*"
     r"(\s*\[[^\]]*\])*\s*(,|;|=)"
 )
+DECLARED_NAMES = re.compile(
+    r"^\s*(input|output|inout)?\s*(var\s+)?(?P<type>[A-Za-z_]\w*(::\w+)?)\s*(signed\s+)?"
+    r"(?P<packed>(\[[^\]]*\]\s*)*)(?P<names>[A-Za-z_]\w*(\s*\[[^\]]*\])*"
+    r"(\s*,\s*[A-Za-z_]\w*(\s*\[[^\]]*\])*)*)\s*[;,=)]?\s*$"
+)
 CASE_LABEL = re.compile(
     r"^(default|[A-Za-z_][\w:]*|\d+'[bdhoBDHO][0-9a-fA-F_]+)"
     r"(\s*,\s*([A-Za-z_][\w:]*|\d+'[bdhoBDHO][0-9a-fA-F_]+))*\s*:(?!:)\s*"
@@ -176,6 +93,7 @@ CASE_LABEL = re.compile(
 IF_START = re.compile(r"^(end\s+)?(else\s+)?if\s*\(")
 SIZED_LITERAL = re.compile(r"(?<![\w'$])(\d+)'([sS]?)([bBdDhHoO])([0-9a-fA-F_]+)(?![\w'])")
 UNSIZED_LITERAL = re.compile(r"(?<![\w'.$])(\d+)(?![\w'.])")
+FIELD = re.compile(r"\.[A-Za-z_]\w*")
 
 
 def fail(message):
@@ -183,8 +101,30 @@ def fail(message):
     sys.exit(2)
 
 
-# text helpers
+def expand(patterns, tree):
+    paths = []
+    for pattern in patterns.split():
+        if "*" not in pattern:
+            paths.append(pattern)
+            continue
+        for path in sorted(glob.glob(os.path.join(tree, pattern))):
+            path = os.path.relpath(path, tree)
+            if pattern.endswith("_pkg.sv") or not path.endswith("_pkg.sv"):
+                paths.append(path)
+    return paths
 
+
+def read_lines(tree, path):
+    with open(os.path.join(tree, path), encoding="utf-8") as handle:
+        return handle.read().split("\n")
+
+
+def write_lines(tree, path, lines):
+    with open(os.path.join(tree, path), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+
+
+# text scanning
 
 def strip_comment(text):
     position = text.find("//")
@@ -207,96 +147,77 @@ def bracket_depths(text):
     depths = []
     depth = 0
     for character in text:
-        if character == "]":
-            depth -= 1
+        depth -= character == "]"
         depths.append(depth)
-        if character == "[":
-            depth += 1
+        depth += character == "["
     return depths
 
 
-def scan_lhs(text, position):
-    match = re.match(r"[A-Za-z_]\w*", text[position:])
-    if not match:
-        return -1
-    index = position + match.end()
+def scan_selects(text, index):
     while index < len(text):
         if text[index] == "[":
             close = match_close(text, index, "[", "]")
             if close < 0:
                 return -1
             index = close + 1
-        elif text[index] == ".":
-            field = re.match(r"\.[A-Za-z_]\w*", text[index:])
-            if not field:
-                return -1
-            index += field.end()
+        elif FIELD.match(text, index):
+            index = FIELD.match(text, index).end()
         else:
             break
     return index
 
 
-def scan_operand(text, position):
-    index = position
+def scan_lhs(text, position):
+    match = re.compile(r"[A-Za-z_]\w*").match(text, position)
+    return scan_selects(text, match.end()) if match else -1
+
+
+def scan_operand(text, index):
     while index < len(text) and text[index] in "!~-":
         index += 1
     if index >= len(text):
         return -1
     if text[index] in "({":
-        close = match_close(text, index, text[index], ")" if text[index] == "(" else "}")
-        if close < 0:
-            return -1
-        index = close + 1
+        index = match_close(text, index, text[index], ")" if text[index] == "(" else "}")
     else:
-        match = re.match(r"\$?[A-Za-z_0-9][\w$]*(::\w+)?('[sS]?[bBdDhHoO][0-9a-fA-F_xXzZ]+)?", text[index:])
+        match = re.compile(r"\$?[A-Za-z_0-9][\w$]*(::\w+)?('[sS]?[bBdDhHoO][0-9a-fA-F_xXzZ]+)?").match(text, index)
         if not match:
             return -1
-        index += match.end()
-        if index < len(text) and text[index] == "'" and index + 1 < len(text) and text[index + 1] == "(":
-            close = match_close(text, index + 1, "(", ")")
-            if close < 0:
-                return -1
-            index = close + 1
-        elif index < len(text) and text[index] == "(":
-            close = match_close(text, index, "(", ")")
-            if close < 0:
-                return -1
-            index = close + 1
-    while index < len(text):
-        if text[index] == "[":
-            close = match_close(text, index, "[", "]")
-            if close < 0:
-                return -1
-            index = close + 1
-        elif text[index] == "." and re.match(r"\.[A-Za-z_]", text[index:]):
-            index += re.match(r"\.[A-Za-z_]\w*", text[index:]).end()
+        index = match.end()
+        if text[index:index + 2] == "'(":
+            index = match_close(text, index + 1, "(", ")")
+        elif text[index:index + 1] == "(":
+            index = match_close(text, index, "(", ")")
         else:
-            break
-    return index
+            index -= 1
+    return -1 if index < 0 else scan_selects(text, index + 1)
 
 
-# source parsing
+def scan_to(region, index, stop):
+    depth = 0
+    for index in range(index, len(region)):
+        if region[index] in "([{":
+            depth += 1
+        elif region[index] in ")]}":
+            depth -= 1
+            if depth < 0:
+                return index, False
+        elif depth == 0 and stop(index):
+            return index, True
+    return len(region), False
 
+
+# candidate lines
 
 def read_declarations(lines):
     found = {}
-    pattern = re.compile(
-        r"^\s*(input|output|inout)?\s*(var\s+)?(?P<type>[A-Za-z_]\w*(::\w+)?)\s*(signed\s+)?"
-        r"(?P<packed>(\[[^\]]*\]\s*)*)(?P<names>[A-Za-z_]\w*(\s*\[[^\]]*\])*"
-        r"(\s*,\s*[A-Za-z_]\w*(\s*\[[^\]]*\])*)*)\s*[;,=)]?\s*$"
-    )
     for raw in lines:
-        text = strip_comment(raw).rstrip()
-        match = pattern.match(text)
-        if not match:
+        match = DECLARED_NAMES.match(strip_comment(raw).rstrip())
+        if not match or match.group("type") in ("assign", "return", "end", "begin", "else", "default"):
             continue
-        kind = match.group("type")
-        if kind in ("assign", "return", "end", "begin", "else", "default"):
-            continue
-        one_bit = kind in ("logic", "wire", "reg", "bit") and not match.group("packed").strip()
+        one_bit = match.group("type") in ("logic", "wire", "reg", "bit") and not match.group("packed").strip()
         for name in re.split(r"\s*,\s*", match.group("names")):
-            name = re.sub(r"\s*\[.*$", "", name)
-            found[name] = (one_bit, kind)
+            found[re.sub(r"\s*\[.*$", "", name)] = (one_bit, match.group("type"))
     return found
 
 
@@ -305,11 +226,11 @@ def split_statement(text):
     offset = len(text) - len(text.lstrip())
 
     if IF_START.match(body):
-        open_paren = body.index("(")
-        close = match_close(body, open_paren, "(", ")")
+        opening = body.index("(")
+        close = match_close(body, opening, "(", ")")
         if close < 0:
-            return (offset + open_paren + 1, offset + len(body), "open_condition", None)
-        return (offset + open_paren + 1, offset + close, "condition", None)
+            return (offset + opening + 1, offset + len(body), "open_condition", None)
+        return (offset + opening + 1, offset + close, "condition", None)
 
     label = CASE_LABEL.match(body)
     if label and not re.match(r"^[A-Za-z_]\w*\s*:\s*begin\b", body) and label.group(1) != "else":
@@ -318,92 +239,70 @@ def split_statement(text):
         if not body or body == ";" or body.startswith("begin"):
             return None
 
+    end = body.rfind(";")
+    end = end if end >= 0 else len(body)
     if body.startswith("return "):
-        end = body.rfind(";")
-        return (offset + 7, offset + (end if end >= 0 else len(body)), "expression", None)
+        return (offset + 7, offset + end, "expression", None)
 
-    assign = body.startswith("assign ")
-    start = 7 if assign else 0
-    while start < len(body) and body[start] == " ":
+    start = 7 if body.startswith("assign ") else 0
+    while body[start:start + 1] == " ":
         start += 1
     lhs_end = scan_lhs(body, start)
-    if lhs_end < 0:
-        return None
-    rest = body[lhs_end:]
-    operator = re.match(r"\s*(<=|=)(?!=)\s*", rest)
+    operator = re.compile(r"\s*(<=|=)(?!=)\s*").match(body, lhs_end) if lhs_end >= 0 else None
     if not operator:
         return None
-    target = body[start:lhs_end]
-    region_start = lhs_end + operator.end()
-    end = body.rfind(";")
-    region_end = end if end >= 0 else len(body)
-    return (offset + region_start, offset + region_end, "expression", target)
+    return (offset + operator.end(), offset + end, "expression", body[start:lhs_end])
 
 
-def target_is_control(target, declarations):
-    if target is None:
-        return False
-    names = re.findall(r"[A-Za-z_]\w*", re.sub(r"\[[^\]]*\]", "", target))
+def is_control(target, region, declarations):
+    if re.search(r" (==|!=|<|>|<=|>=|&&|\|\|) |!(?!=)", region):
+        return True
+    names = re.findall(r"[A-Za-z_]\w*", re.sub(r"\[[^\]]*\]", "", target or ""))
     if not names:
         return False
     if CONTROL_NAME.search(re.sub(r"(_\d)?(_[qde]|_m\d|_l|_\d)*$", "", names[-1])):
         return True
     one_bit, kind = declarations.get(names[0], (False, ""))
-    if one_bit and len(names) == 1:
-        return True
-    return bool(CONTROL_TYPE.search(kind))
+    return (one_bit and len(names) == 1) or bool(CONTROL_TYPE.search(kind))
 
 
-def has_compare(region):
-    return bool(re.search(r" (==|!=|<|>|<=|>=|&&|\|\|) |!(?!=)", region))
-
-
-def is_flag(region):
-    return region.strip() in ("1'b0", "1'b1")
-
-
-def candidate_lines(path, root):
-    with open(os.path.join(root, path), encoding="utf-8") as handle:
-        lines = handle.read().split("\n")
+def candidate_lines(path, tree):
+    lines = read_lines(tree, path)
     declarations = read_declarations(lines)
     candidates = []
     carry = None
     for number, raw in enumerate(lines, start=1):
         text = strip_comment(raw).rstrip()
         body = text.strip()
+        indent = len(text) - len(text.lstrip())
 
+        # continuation of a statement that spans lines
         if carry is not None:
             kind, target = carry
             if body.endswith(";") or (kind == "condition" and re.search(r"\)\s*begin$", body)):
                 carry = None
-            if kind == "skip" or not body:
-                continue
-            end = len(text) - 1 if body.endswith(";") else len(text)
-            start = len(text) - len(text.lstrip())
-            control = kind == "condition" or target_is_control(target, declarations) or has_compare(body)
-            candidates.append((number, "control" if control else "datapath", start, end, "expression"))
+            if kind != "skip" and body:
+                end = len(text) - 1 if body.endswith(";") else len(text)
+                control = kind == "condition" or is_control(target, body, declarations)
+                candidates.append((number, "control" if control else "datapath", indent, end, "expression"))
             continue
 
-        if not body or body.startswith("//") or body.startswith("`") or body.startswith("/*"):
-            continue
-        if "rst_n" in body or body.startswith(".") or body.startswith(")") or body.startswith("("):
-            continue
-        if body.endswith("(") or body.endswith("#("):
+        if not body or body.startswith(("`", "/*", ".", "(", ")")) or "rst_n" in body or body.endswith("("):
             continue
 
         if IF_START.match(body):
-            region = split_statement(text)
-            if region[2] == "open_condition":
+            start, end, kind, _ = split_statement(text)
+            if kind == "open_condition":
                 carry = ("condition", None)
-                candidates.append((number, "control", region[0], region[1], "expression"))
-            else:
-                candidates.append((number, "control", region[0], region[1], "condition"))
+                kind = "expression"
+            candidates.append((number, "control", start, end, kind))
             continue
 
         if SKIP_WORDS.match(body) or (DECLARATION.match(body) and not body.startswith("assign ")):
-            if not body.endswith(";") and not body.endswith("begin") and not body.endswith("end"):
-                if body.startswith(("localparam", "parameter", "typedef", "logic", "wire")):
-                    carry = ("skip", None)
+            if not body.endswith((";", "begin", "end")) and body.startswith(
+                ("localparam", "parameter", "typedef", "logic", "wire")
+            ):
+                carry = ("skip", None)
             continue
 
         region = split_statement(text)
@@ -419,100 +318,60 @@ def candidate_lines(path, root):
 
         if not body.endswith(";"):
             carry = ("expression", target)
-        control = (
-            target_is_control(target, declarations) or has_compare(text[start:end]) or is_flag(text[start:end])
-        )
+        control = is_control(target, text[start:end], declarations) or text[start:end].strip() in ("1'b0", "1'b1")
         candidates.append((number, "control" if control else "datapath", start, end, kind))
     return lines, candidates
 
 
 # fault operators, tried in this order from a start drawn per row
 
-
 def invert_condition(text, start, end, kind):
     if kind != "condition":
         return None
     condition = text[start:end]
-    inner = f"!{condition}" if re.fullmatch(r"[\w.]+(\[[^\]]*\])*", condition) else f"!({condition})"
-    return text[:start] + inner + text[end:]
+    inverted = f"!{condition}" if re.fullmatch(r"[\w.]+(\[[^\]]*\])*", condition) else f"!({condition})"
+    return text[:start] + inverted + text[end:]
 
 
-def swap_logic(text, start, end, kind):
-    match = re.search(r"(?:(?<=\s)|^)(&&|\|\|)(?=\s)", text[start:end])
-    if not match:
-        return None
-    position = start + match.start(1)
-    other = "||" if match.group(1) == "&&" else "&&"
-    return text[:position] + other + text[position + 2:]
+def swap(pattern, replacements):
+    def operator(text, start, end, kind):
+        match = re.search(pattern, text[start:end])
+        if not match:
+            return None
+        return text[:start + match.start(1)] + replacements[match.group(1)] + text[start + match.end(1):]
 
-
-def swap_equality(text, start, end, kind):
-    match = re.search(r" (==|!=) ", text[start:end])
-    if not match:
-        return None
-    position = start + match.start(1)
-    other = "!=" if match.group(1) == "==" else "=="
-    return text[:position] + other + text[position + 2:]
-
-
-def shift_relation(text, start, end, kind):
-    match = re.search(r" (<=|>=|<|>) ", text[start:end])
-    if not match:
-        return None
-    position = start + match.start(1)
-    operator = match.group(1)
-    other = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[operator]
-    return text[:position] + other + text[position + len(operator):]
+    return operator
 
 
 def constant_plus_one(text, start, end, kind):
     region = text[start:end]
     depths = bracket_depths(region)
     fill = re.search(r"(?<![\w'])'0(?![\w'])", region)
-    candidates = []
-    for match in SIZED_LITERAL.finditer(region):
-        if depths[match.start()] == 0:
-            candidates.append(("sized", match))
-            break
-    for match in UNSIZED_LITERAL.finditer(region):
-        following = region[match.end():match.end() + 1]
-        if depths[match.start()] == 0 and following != "'":
-            candidates.append(("unsized", match))
-            break
-    if fill and depths[fill.start()] == 0:
-        candidates.append(("fill", fill))
-    if not candidates:
+    choices = [fill] if fill and depths[fill.start()] == 0 else []
+    for literal in (SIZED_LITERAL, UNSIZED_LITERAL):
+        choices += [match for match in literal.finditer(region) if depths[match.start()] == 0][:1]
+    if not choices:
         return None
-    form, match = min(candidates, key=lambda item: item[1].start())
-    if form == "fill":
+    match = min(choices, key=lambda choice: choice.start())
+    if match is fill:
         replacement = "'1"
-    elif form == "unsized":
+    elif match.re is UNSIZED_LITERAL:
         replacement = str(int(match.group(1)) + 1)
     else:
-        width = int(match.group(1))
-        base = match.group(3).lower()
-        digits = match.group(4).replace("_", "")
-        radix = {"b": 2, "d": 10, "h": 16, "o": 8}[base]
-        if re.search(r"[xXzZ]", digits):
-            return None
-        value = (int(digits, radix) + 1) % (1 << width)
-        formatted = {"b": format(value, "b"), "d": str(value), "h": format(value, "x"), "o": format(value, "o")}[base]
-        replacement = f"{width}'{match.group(2)}{match.group(3)}{formatted}"
-    position = start + match.start()
-    return text[:position] + replacement + text[start + match.end():]
+        width, signed, base, digits = match.groups()
+        radix = {"b": 2, "d": 10, "h": 16, "o": 8}[base.lower()]
+        value = (int(digits.replace("_", ""), radix) + 1) % (1 << int(width))
+        formatted = str(value) if radix == 10 else format(value, {2: "b", 16: "x", 8: "o"}[radix])
+        replacement = f"{width}'{signed}{base}{formatted}"
+    return text[:start + match.start()] + replacement + text[start + match.end():]
 
 
 def drop_term(text, start, end, kind):
     region = text[start:end]
     for match in re.finditer(r" ([+-]) (?!:)", region):
-        operand_start = match.end()
-        operand_end = scan_operand(region, operand_start)
-        if operand_end < 0:
-            continue
-        following = region[operand_end:].lstrip()
-        if following.startswith(("*", "/", "%", "<<", ">>")):
-            continue
-        return text[:start + match.start()] + region[operand_end:] + text[end:]
+        operand_end = scan_operand(region, match.end())
+        if operand_end >= 0 and not region[operand_end:].lstrip().startswith(("*", "/", "%", "<<", ">>")):
+            return text[:start + match.start()] + region[operand_end:] + text[end:]
     return None
 
 
@@ -527,119 +386,61 @@ def swap_mux(text, start, end, kind):
     if region.count("?") != 1:
         return None
     question = region.index("?")
-    depth = 0
-    colon = -1
-    for index in range(question + 1, len(region)):
-        character = region[index]
-        if character in "([{":
-            depth += 1
-        elif character in ")]}":
-            depth -= 1
-            if depth < 0:
-                break
-        elif character == ":" and depth == 0 and region[index - 1] != ":" and region[index + 1:index + 2] != ":":
-            colon = index
-            break
-    if colon < 0:
+    colon, found = scan_to(
+        region, question + 1, lambda i: region[i] == ":" and region[i - 1] != ":" and region[i + 1:i + 2] != ":"
+    )
+    if not found:
         return None
-    arm_end = len(region)
-    depth = 0
-    for index in range(colon + 1, len(region)):
-        character = region[index]
-        if character in "([{":
-            depth += 1
-        elif character in ")]}":
-            depth -= 1
-            if depth < 0:
-                arm_end = index
-                break
-        elif character == "," and depth == 0:
-            arm_end = index
-            break
+    arm_end, _ = scan_to(region, colon + 1, lambda i: region[i] == ",")
     first = region[question + 1:colon].strip()
     second = region[colon + 1:arm_end].strip()
     if not first or not second or first == second:
         return None
-    swapped = region[:question + 1] + f" {second} : {first}" + region[arm_end:]
-    if arm_end < len(region) and region[arm_end - 1] == " ":
-        swapped = region[:question + 1] + f" {second} : {first} " + region[arm_end:]
-    return text[:start] + swapped + text[end:]
+    space = " " if arm_end < len(region) and region[arm_end - 1] == " " else ""
+    return text[:start] + region[:question + 1] + f" {second} : {first}{space}" + region[arm_end:] + text[end:]
 
 
 def stuck_zero(text, start, end, kind):
     region = text[start:end]
     for match in re.finditer(r"(?<![\w.'$])[A-Za-z_]\w*(\.[A-Za-z_]\w*)*\[([^\[\]:]+)\]", region):
-        if region[match.end():match.end() + 1] in ("[", "."):
-            continue
-        return text[:start + match.start()] + "1'b0" + text[start + match.end():]
+        if region[match.end():match.end() + 1] not in ("[", "."):
+            return text[:start + match.start()] + "1'b0" + text[start + match.end():]
     fill = re.search(r"(?<![\w'])'1(?![\w'])", region)
     if fill:
         return text[:start + fill.start()] + "'0" + text[start + fill.end():]
-    stripped = region.strip()
-    if kind == "expression" and re.fullmatch(r"[A-Za-z_]\w*(\.[A-Za-z_]\w*)*(\[[^\]]*\])*", stripped):
-        if stripped[0].isupper():
-            return None
-        lead = len(region) - len(region.lstrip())
-        return text[:start + lead] + "'0" + text[start + lead + len(stripped):]
-    return None
-
-
-def swap_bitwise(text, start, end, kind):
-    match = re.search(r" ([&|^]) ", text[start:end])
-    if not match:
+    value = region.strip()
+    if kind != "expression" or not re.fullmatch(r"[a-z_]\w*(\.[A-Za-z_]\w*)*(\[[^\]]*\])*", value):
         return None
-    position = start + match.start(1)
-    other = {"&": "|", "|": "&", "^": "|"}[match.group(1)]
-    return text[:position] + other + text[position + 1:]
-
-
-def swap_arithmetic(text, start, end, kind):
-    match = re.search(r" ([+-]) (?!:)", text[start:end])
-    if not match:
-        return None
-    position = start + match.start(1)
-    other = "-" if match.group(1) == "+" else "+"
-    return text[:position] + other + text[position + 1:]
-
-
-def drop_negation(text, start, end, kind):
-    match = re.search(r"!(?!=)|~(?![&|^])", text[start:end])
-    if not match:
-        return None
-    position = start + match.start()
-    return text[:position] + text[position + 1:]
+    lead = start + len(region) - len(region.lstrip())
+    return text[:lead] + "'0" + text[lead + len(value):]
 
 
 OPERATORS = [
     invert_condition,
-    swap_logic,
-    swap_equality,
-    shift_relation,
+    swap(r"(?:(?<=\s)|^)(&&|\|\|)(?=\s)", {"&&": "||", "||": "&&"}),
+    swap(r" (==|!=) ", {"==": "!=", "!=": "=="}),
+    swap(r" (<=|>=|<|>) ", {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}),
     constant_plus_one,
     drop_term,
     enable_one,
     swap_mux,
     stuck_zero,
-    swap_bitwise,
-    swap_arithmetic,
-    drop_negation,
+    swap(r" ([&|^]) ", {"&": "|", "|": "&", "^": "|"}),
+    swap(r" ([+-]) (?!:)", {"+": "-", "-": "+"}),
+    swap(r"(!(?!=)|~(?![&|^]))", {"!": "", "~": ""}),
 ]
 
 
-# lint of a mutated tree
-
-
-def lint_commands(unit):
-    commands = []
-    for top, sources in UNIT_LINTS[unit] + [TOP_LINT]:
-        commands.append(["verilator", "--lint-only", "-Wall", "--top-module", top] + sources)
-    return commands
-
+# lint and rows
 
 def lint_tree(tree, unit, file):
-    for command in lint_commands(unit):
-        if command[4] != "fbd_top" and file not in command:
-            continue
+    tops, prefix, files = UNITS[unit]
+    unit_sources = expand(f"rtl/fbd_pkg.sv {prefix} rtl/common/*.sv {files}", tree)
+    lints = [(top, unit_sources) for top in tops.split()] if not file or file in unit_sources else []
+
+    # verilator drops the modules that a top does not use, so every unit file and wrapper can be listed
+    for top, sources in lints + [("fbd_top", TOP_LINT.split())]:
+        command = ["verilator", "--lint-only", "-Wall", "--top-module", top] + sources
         result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
         if result.returncode != 0:
             return False, " ".join(command) + "\n" + result.stdout + result.stderr
@@ -647,42 +448,29 @@ def lint_tree(tree, unit, file):
 
 
 def apply_row(tree, row):
-    path = os.path.join(tree, row["file"])
     try:
-        with open(path, encoding="utf-8") as handle:
-            lines = handle.read().split("\n")
+        lines = read_lines(tree, row["file"])
     except OSError as error:
         return f"cannot read {row['file']}: {error}"
     number = int(row["line"])
-    if number < 1 or number > len(lines) or lines[number - 1].strip() != row["old"]:
+    if not 1 <= number <= len(lines) or lines[number - 1].strip() != row["old"]:
         return f"old text not found at {row['file']}:{number}"
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"]
-    with open(path, "w", encoding="utf-8") as handle:
-        handle.write("\n".join(lines))
+    old = lines[number - 1]
+    lines[number - 1] = old[:len(old) - len(old.lstrip())] + row["new"]
+    write_lines(tree, row["file"], lines)
     return None
 
 
-# table
-
-
-def unit_of(path):
-    for unit, files in UNIT_FILES.items():
-        if path in files:
-            return unit
-    fail(f"{path} belongs to no unit")
-    return None
-
-
-def unit_test(unit, root):
-    path = os.path.join(root, "dv", "tests", "lists", f"{unit}.txt")
+def unit_test(unit, tree):
+    path = os.path.join(tree, "dv", "tests", "lists", f"{unit}.txt")
+    if not os.path.exists(path):
+        fail(f"{unit} has no test list")
     with open(path, encoding="utf-8") as handle:
         for line in handle:
             match = re.match(r"^(unit_\w+)\s*:\s*(\S.*)$", line.strip())
             if match:
                 return match.group(2)
     fail(f"no unit test in {path}")
-    return None
 
 
 def read_table(path):
@@ -703,57 +491,85 @@ def write_table(path, rows):
 
 
 # taken from a commit, so edits in progress never reach a draw or a run
-def export_tree(tree, revision):
+def export_tree(tree, revision, paths=("rtl", "dv")):
     shutil.rmtree(tree, ignore_errors=True)
     os.makedirs(tree)
     archive = subprocess.run(
-        ["git", "-C", ROOT, "archive", "--format=tar", revision, "rtl", "dv"], capture_output=True, check=True
+        ["git", "-C", ROOT, "archive", "--format=tar", revision, *paths], capture_output=True, check=True
     ).stdout
     subprocess.run(["tar", "-x", "-C", tree], input=archive, check=True)
 
 
+# commands
+
 def command_tree(arguments):
     export_tree(os.path.abspath(arguments.tree), arguments.revision)
-    return 0
 
 
 def command_pool(arguments):
     tree = os.path.abspath(arguments.tree)
-    for unit, files in UNIT_FILES.items():
-        for path in files:
+    for unit in arguments.units or UNITS:
+        for path in expand(UNITS[unit][2], tree):
             lines, candidates = candidate_lines(path, tree)
             for number, group, start, end, kind in candidates:
-                text = lines[number - 1]
-                if any(operator(text, start, end, kind) for operator in OPERATORS):
+                if any(operator(lines[number - 1], start, end, kind) for operator in OPERATORS):
                     print(f"{group}\t{unit}\t{path}\t{number}")
-    return 0
+
+
+def follow(path, number, base):
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", base, "HEAD", "--", path], capture_output=True, text=True)
+    shift = 0
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+\d+(?:,(\d+))? @@", diff.stdout, re.MULTILINE):
+        start, removed, added = int(match.group(1)), int(match.group(2) or 1), int(match.group(3) or 1)
+        if removed and start <= number < start + removed:
+            return None
+        if (start + removed - 1 if removed else start) < number:
+            shift += added - removed
+    return number + shift
+
+
+def command_relocate(arguments):
+    tree = os.path.abspath(arguments.tree)
+    relative = os.path.relpath(os.path.abspath(arguments.table), ROOT)
+    base = subprocess.run(["git", "-C", ROOT, "log", "-1", "--format=%H", "--", relative], capture_output=True, text=True)
+    kept = []
+    for row in read_table(arguments.table):
+        lines = read_lines(tree, row["file"])
+        number = int(row["line"])
+        found = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+        where = f"row {row['id']}: {row['file']} line {number}"
+
+        # follow the line through the changes since the table was committed, else look for its text
+        followed = follow(row["file"], number, base.stdout.strip()) if base.stdout.strip() else None
+        if number in found:
+            pass
+        elif followed in found or len(found) == 1:
+            row["line"] = str(followed if followed in found else found[0])
+            print(f"{where} moved to {row['line']}", file=sys.stderr)
+        elif not found:
+            print(f"{where} is gone, row removed", file=sys.stderr)
+            continue
+        else:
+            print(f"{where} moved, {len(found)} matches, left as is", file=sys.stderr)
+        kept.append(row)
+    write_table(arguments.table, kept)
 
 
 def command_draw(arguments):
+    tree = os.path.abspath(arguments.tree)
     table = read_table(arguments.table)
     taken = {(row["file"], row["line"]) for row in table}
-    # ids of rows that left are never given again
-    committed = subprocess.run(
-        ["git", "-C", ROOT, "show", f"HEAD:{os.path.relpath(os.path.abspath(arguments.table), ROOT)}"],
-        capture_output=True,
-        text=True,
-    ).stdout
-    committed_ids = [int(row["id"]) for row in csv.DictReader(committed.splitlines())] if committed else []
-    next_id = max([int(row["id"]) for row in table] + committed_ids, default=0) + 1
     with open(arguments.starts, encoding="utf-8") as handle:
         starts = [int(line) for line in handle if line.strip()]
 
-    tree = os.path.abspath(arguments.tree)
-    pristine = os.path.join(tree, "pristine")
-    shutil.rmtree(pristine, ignore_errors=True)
-    shutil.copytree(os.path.join(tree, "rtl"), pristine)
-    for unit in UNIT_FILES:
-        ok, log = lint_tree(tree, unit, None)
-        if not ok:
-            fail(f"the unchanged {unit} sources do not lint clean:\n{log}")
+    # ids of rows that left are never given again
+    relative = os.path.relpath(os.path.abspath(arguments.table), ROOT)
+    committed = subprocess.run(["git", "-C", ROOT, "show", f"HEAD:{relative}"], capture_output=True, text=True)
+    ids = [int(row["id"]) for row in table + list(csv.DictReader(committed.stdout.splitlines()))]
+    next_id = max(ids, default=0) + 1
 
-    parsed = {}
     added = []
+    linted = set()
     for group, shuffled, count in (
         ("control", arguments.control, arguments.control_count),
         ("datapath", arguments.datapath, arguments.datapath_count),
@@ -761,49 +577,39 @@ def command_draw(arguments):
         with open(shuffled, encoding="utf-8") as handle:
             pool = [line.rstrip("\n").split("\t") for line in handle if line.strip()]
         picked = 0
-        for entry_group, unit, path, number in pool:
+        for _, unit, path, number in pool:
             if picked == count:
                 break
-            if entry_group != group or (path, number) in taken:
+            if (path, number) in taken:
                 continue
-            if path not in parsed:
-                parsed[path] = candidate_lines(path, tree)
-            lines, candidates = parsed[path]
-            spans = {candidate[0]: candidate for candidate in candidates}
-            if int(number) not in spans:
+            if unit not in linted:
+                ok, log = lint_tree(tree, unit, None)
+                if not ok:
+                    fail(f"the unchanged {unit} sources do not lint clean:\n{log}")
+                linted.add(unit)
+            lines, candidates = candidate_lines(path, tree)
+            span = next((candidate for candidate in candidates if candidate[0] == int(number)), None)
+            if span is None:
                 continue
-            _, _, start, end, kind = spans[int(number)]
+            _, _, start, end, kind = span
             text = lines[int(number) - 1]
-            start_index = starts[next_id - 1] % len(OPERATORS)
-            chosen = None
+            first = starts[next_id - 1] % len(OPERATORS)
             for step in range(len(OPERATORS)):
-                operator = OPERATORS[(start_index + step) % len(OPERATORS)]
-                mutated = operator(text, start, end, kind)
+                mutated = OPERATORS[(first + step) % len(OPERATORS)](text, start, end, kind)
                 if not mutated or mutated.strip() == text.strip():
                     continue
-                row = {
-                    "id": str(next_id),
-                    "unit": unit,
-                    "file": path,
-                    "line": number,
-                    "class": group,
-                    "old": text.strip(),
-                    "new": mutated.strip(),
-                    "test": unit_test(unit, tree),
-                }
-                error = apply_row(tree, row)
-                if error:
-                    fail(error)
+                row = dict(zip(TABLE_COLUMNS, [str(next_id), unit, path, number, group, text.strip(), mutated.strip()]))
+                row["test"] = unit_test(unit, tree)
+                apply_row(tree, row)
                 ok, _ = lint_tree(tree, unit, path)
-                shutil.copyfile(os.path.join(pristine, os.path.relpath(path, "rtl")), os.path.join(tree, path))
+                write_lines(tree, path, lines)
                 if ok:
-                    chosen = row
                     break
-                print(f"skip {path}:{number} {operator.__name__}: does not lint clean", file=sys.stderr)
-            if chosen is None:
+                print(f"skip {path}:{number} operator {(first + step) % len(OPERATORS) + 1}: lint", file=sys.stderr)
+            else:
                 continue
-            print(f"row {next_id}: {path}:{number} {chosen['new']}", file=sys.stderr)
-            added.append(chosen)
+            print(f"row {next_id}: {path}:{number} {row['new']}", file=sys.stderr)
+            added.append(row)
             taken.add((path, number))
             next_id += 1
             picked += 1
@@ -812,31 +618,6 @@ def command_draw(arguments):
 
     write_table(arguments.table, table + added)
     print(f"{arguments.table}: {len(added)} rows added, {len(table) + len(added)} in all", file=sys.stderr)
-    return 0
-
-
-def command_relocate(arguments):
-    tree = os.path.abspath(arguments.tree)
-    kept = []
-    for row in read_table(arguments.table):
-        with open(os.path.join(tree, row["file"]), encoding="utf-8") as handle:
-            lines = handle.read().split("\n")
-        number = int(row["line"])
-        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
-            kept.append(row)
-            continue
-        found = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
-        if not found:
-            print(f"row {row['id']}: line gone from {row['file']}, row removed", file=sys.stderr)
-            continue
-        if len(found) == 1:
-            print(f"row {row['id']}: {row['file']} line {number} moved to {found[0]}", file=sys.stderr)
-            row["line"] = str(found[0])
-        else:
-            print(f"row {row['id']}: {row['file']} line {number} moved, {len(found)} matches, left as is", file=sys.stderr)
-        kept.append(row)
-    write_table(arguments.table, kept)
-    return 0
 
 
 def main():
@@ -844,28 +625,22 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     tree = commands.add_parser("tree")
     tree.add_argument("--revision", default="HEAD")
-    tree.add_argument("--tree", required=True)
     pool = commands.add_parser("pool")
-    pool.add_argument("--tree", required=True)
+    pool.add_argument("--units", nargs="*", choices=list(UNITS))
     relocate = commands.add_parser("relocate")
-    relocate.add_argument("--tree", required=True)
-    relocate.add_argument("--table", required=True)
     draw = commands.add_parser("draw")
-    draw.add_argument("--control", required=True)
-    draw.add_argument("--datapath", required=True)
-    draw.add_argument("--control-count", type=int, required=True)
-    draw.add_argument("--datapath-count", type=int, required=True)
-    draw.add_argument("--starts", required=True)
-    draw.add_argument("--table", required=True)
-    draw.add_argument("--tree", required=True)
+    for option in ("control", "datapath", "starts"):
+        draw.add_argument(f"--{option}", required=True)
+    for option in ("control-count", "datapath-count"):
+        draw.add_argument(f"--{option}", type=int, required=True)
+    for command in (relocate, draw):
+        command.add_argument("--table", required=True)
+    for command in (tree, pool, relocate, draw):
+        command.add_argument("--tree", required=True)
     arguments = parser.parse_args()
-    if arguments.command == "tree":
-        return command_tree(arguments)
-    if arguments.command == "pool":
-        return command_pool(arguments)
-    if arguments.command == "relocate":
-        return command_relocate(arguments)
-    return command_draw(arguments)
+    handlers = {"tree": command_tree, "pool": command_pool, "relocate": command_relocate, "draw": command_draw}
+    handlers[arguments.command](arguments)
+    return 0
 
 
 if __name__ == "__main__":

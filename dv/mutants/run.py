@@ -18,6 +18,8 @@ import mutate  # noqa: E402
 
 ROOT = mutate.ROOT
 TIME_LIMIT_SECONDS = 1800
+CI_TIME_LIMIT_SECONDS = 600
+POLL_SECONDS = 2
 MAX_WAIVERS = 2
 
 # a check, an assertion or a testbench watchdog stopped the test
@@ -28,15 +30,12 @@ KILL_PATTERNS = [
         r"assertion failures reported",
         r"%Fatal",
         r"^FAIL\b",
-        r"^- FAIL ",
+        r"^- FAIL\b",
         r"^\s*\S+: stopped \(",
         r"^(host|stream_in|stream_out|window) [^:\n]*: error: ",
         r"^fetch: failed ",
         r"^(fetch|scalar): \d+ passed, [1-9]\d* failed",
-        r"^vector LANES=\d+ WIN_ROWS=\d+: \d+ passed, [1-9]\d* failed",
-        r"^window L\d+ R\d+ M\d+: \d+ passed, [1-9]\d* failed",
-        r"^(stream_in|stream_out) LANES=\d+: \d+ passed, [1-9]\d* failed",
-        r"^host LANES=\d+ WIN_ROWS=\d+ MAX_LINE=\d+: \d+ passed, [1-9]\d* failed",
+        r"^[a-z_]+ [A-Z][A-Z_]*=?\d+[^:\n]*: \d+ passed, [1-9]\d* failed",
     )
 ]
 
@@ -66,7 +65,7 @@ def read_waivers(path, ids):
         for row in reader:
             if row["id"] not in ids:
                 raise SystemExit(f"error: {path}: no mutant {row['id']}")
-            if not row["reason"] or not row["reason"].strip():
+            if not (row["reason"] or "").strip():
                 raise SystemExit(f"error: {path}: mutant {row['id']} is waived without a reason")
             waivers[row["id"]] = row["reason"].strip()
     if len(waivers) > MAX_WAIVERS:
@@ -76,13 +75,10 @@ def read_waivers(path, ids):
 
 def check_committed(path):
     relative = os.path.relpath(path, ROOT)
-    tracked = subprocess.run(
-        ["git", "-C", ROOT, "ls-files", "--error-unmatch", relative], capture_output=True, text=True
-    )
+    tracked = subprocess.run(["git", "-C", ROOT, "ls-files", "--error-unmatch", relative], capture_output=True)
     if tracked.returncode != 0:
         raise SystemExit(f"error: {relative} is not committed, and the table must be committed before a run")
-    changed = subprocess.run(["git", "-C", ROOT, "diff", "--quiet", "HEAD", "--", relative])
-    if changed.returncode != 0:
+    if subprocess.run(["git", "-C", ROOT, "diff", "--quiet", "HEAD", "--", relative]).returncode != 0:
         raise SystemExit(f"error: {relative} differs from the last commit")
 
 
@@ -92,7 +88,6 @@ def copy_tree(directory, revision):
         mutate.export_tree(directory, revision)
         return
     ignore = shutil.ignore_patterns("__pycache__", "obj_dir", "*.vcd", "*.fst")
-    os.makedirs(directory)
     for folder in ("rtl", "dv"):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(directory, folder), ignore=ignore)
 
@@ -105,14 +100,64 @@ def read_logs(directory, name):
     return "\n".join(text)
 
 
-def classify(directory, output):
+def killed(directory, output):
     runs = output + "\n" + read_logs(directory, "run.log")
-    builds = output + "\n" + read_logs(directory, "build.log")
-    if any(pattern.search(runs) for pattern in KILL_PATTERNS):
+    return any(pattern.search(runs) for pattern in KILL_PATTERNS)
+
+
+def classify(directory, output):
+    if killed(directory, output):
         return "killed"
+    builds = output + "\n" + read_logs(directory, "build.log")
     if any(pattern.search(builds) for pattern in BUILD_PATTERNS):
         return "build error"
     return "error"
+
+
+def read_text(path):
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        return handle.read()
+
+
+def run_test(row, directory, arguments):
+    environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    environment["BUILD_ROOT"] = "build"
+    log_path = os.path.join(directory, "test.log")
+    deadline = time.monotonic() + arguments.time_limit
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write(f"$ {row['test']}\n")
+        log.flush()
+
+        # own process group, so a time-out or an early kill ends the whole test
+        process = subprocess.Popen(
+            row["test"],
+            shell=True,
+            cwd=directory,
+            env=environment,
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL,
+            start_new_session=True,
+        )
+        stop = None
+        while stop is None:
+            try:
+                code = process.wait(timeout=POLL_SECONDS)
+                break
+            except subprocess.TimeoutExpired:
+                pass
+            if time.monotonic() > deadline:
+                stop = "time-out"
+            elif arguments.first_kill and killed(directory, read_text(log_path)):
+                stop = "killed"
+        if stop:
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+            process.wait()
+            return stop, None
+    return None, code
 
 
 def run_row(row, arguments):
@@ -126,7 +171,6 @@ def run_row(row, arguments):
         if error:
             result.update(status="not applied", detail=error)
             return result
-
         ok, log = mutate.lint_tree(directory, row["unit"], row["file"])
         if not ok:
             with open(os.path.join(directory, "lint.log"), "w", encoding="utf-8") as handle:
@@ -134,42 +178,28 @@ def run_row(row, arguments):
             result.update(status="build error", detail="lint, see lint.log", seconds=time.monotonic() - start)
             return result
 
-    environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-    environment["BUILD_ROOT"] = "build"
-    log_path = os.path.join(directory, "test.log")
-    with open(log_path, "w", encoding="utf-8") as log:
-        log.write(f"$ {row['test']}\n")
-        log.flush()
-        # own process group, so a time-out ends the whole test
-        process = subprocess.Popen(
-            row["test"],
-            shell=True,
-            cwd=directory,
-            env=environment,
-            stdout=log,
-            stderr=subprocess.STDOUT,
-            stdin=subprocess.DEVNULL,
-            start_new_session=True,
-        )
-        try:
-            code = process.wait(timeout=arguments.time_limit)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+    stop, code = run_test(row, directory, arguments)
     result["seconds"] = time.monotonic() - start
-
-    if code is None:
+    if stop == "time-out":
         result.update(status="time-out", detail=f"stopped after {arguments.time_limit} s")
-        return result
-    if code == 0:
-        result.update(status="survived")
-        return result
-    with open(log_path, encoding="utf-8", errors="replace") as handle:
-        output = handle.read()
-    result["status"] = classify(directory, output)
-    result["detail"] = f"exit {code}"
+    elif stop == "killed":
+        result.update(status="killed", detail="stopped at the first failed check")
+    elif code == 0:
+        result["status"] = "survived"
+    else:
+        result.update(status=classify(directory, read_text(os.path.join(directory, "test.log"))), detail=f"exit {code}")
+
+    # testbench builds of killed rows are large and of no further use
+    if arguments.ci and result["status"] == "killed":
+        shutil.rmtree(os.path.join(directory, "build"), ignore_errors=True)
     return result
+
+
+def run_all(rows, arguments):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
+        futures = [pool.submit(run_row, row, arguments) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            yield future.result()
 
 
 def main():
@@ -177,11 +207,16 @@ def main():
     parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "table.csv"))
     parser.add_argument("--waivers", default=os.path.join(ROOT, "dv", "mutants", "waivers.csv"))
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--time-limit", type=int, default=TIME_LIMIT_SECONDS)
+    parser.add_argument("--time-limit", type=int)
     parser.add_argument("--revision", help="copy rtl/ and dv/ from this commit instead of the working tree")
     parser.add_argument("--ids", help="comma-separated row ids to run")
     parser.add_argument("--baseline", action="store_true", help="run every test once without a mutant first")
+    parser.add_argument("--first-kill", action="store_true", help="stop a test at its first failed check")
+    parser.add_argument("--ci", action="store_true", help="--first-kill, a shorter time limit, no builds kept")
     arguments = parser.parse_args()
+    arguments.first_kill |= arguments.ci
+    if arguments.time_limit is None:
+        arguments.time_limit = CI_TIME_LIMIT_SECONDS if arguments.ci else TIME_LIMIT_SECONDS
 
     check_committed(os.path.abspath(arguments.table))
     rows = mutate.read_table(arguments.table)
@@ -199,9 +234,7 @@ def main():
     if arguments.baseline:
         tests = sorted({(row["unit"], row["test"]) for row in rows})
         bases = [{"id": f"base_{unit}", "unit": unit, "old": None, "test": test} for unit, test in tests]
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
-            outcomes = list(pool.map(lambda row: run_row(row, arguments), bases))
-        for outcome in outcomes:
+        for outcome in run_all(bases, arguments):
             passed = outcome["status"] == "survived"
             print(f"baseline {outcome['row']['unit']}: {'pass' if passed else 'FAIL'} ({outcome['seconds']:.0f} s)")
             if not passed:
@@ -209,35 +242,31 @@ def main():
 
     started = time.monotonic()
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
-        futures = [pool.submit(run_row, row, arguments) for row in rows]
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
-            row = result["row"]
-            if result["status"] == "survived" and row["id"] in waivers:
-                result["status"] = "waived"
-            results.append(result)
-            print(f"mutant {row['id']}: {result['status']} ({result['seconds']:.0f} s)", flush=True)
+    for result in run_all(rows, arguments):
+        row = result["row"]
+        if result["status"] == "survived" and row["id"] in waivers:
+            result["status"] = "waived"
+        results.append(result)
+        print(f"mutant {row['id']}: {result['status']} ({result['seconds']:.0f} s)", flush=True)
 
     results.sort(key=lambda result: int(result["row"]["id"]))
     print()
     print(f"{'id':>3}  {'unit':7s} {'class':9s} {'result':12s} {'time':>6s}  location")
     for result in results:
         row = result["row"]
-        location = f"{row['file']}:{row['line']}"
         print(
             f"{row['id']:>3}  {row['unit']:7s} {row['class']:9s} {result['status']:12s} "
-            f"{result['seconds']:5.0f}s  {location}  {result['detail']}".rstrip()
+            f"{result['seconds']:5.0f}s  {row['file']}:{row['line']}  {result['detail']}".rstrip()
         )
         if result["status"] == "waived":
             print(f"     waived: {waivers[row['id']]}")
     print(f"wall time {time.monotonic() - started:.0f} s with {arguments.jobs} in parallel")
 
-    killed = sum(result["status"] == "killed" for result in results)
+    killed_count = sum(result["status"] == "killed" for result in results)
     survived = sum(result["status"] in ("survived", "waived") for result in results)
     unwaived = sum(result["status"] == "survived" for result in results)
     not_run = sum(result["status"] in NOT_RUN for result in results)
-    print(f"mutants: {killed} killed, {survived} survived, {not_run} not run")
+    print(f"mutants: {killed_count} killed, {survived} survived, {not_run} not run")
     return 0 if unwaived == 0 and not_run == 0 else 1
 
 

@@ -3,6 +3,8 @@
 Every row of `table.csv` is a deliberate test bug. It is a one-line RTL fault that is planted only in a copy of the
 repository, never in the design, to measure whether the unit tests notice it. The first 30 lines were drawn once with
 `shuf` across the fetch, scalar, vector, window, stream and host units, 15 in control logic and 15 in the datapath.
+Rows 32 to 41 were drawn later from the pixel slot and the data memory, five per unit, with five control and five
+datapath rows in all.
 
 ## Table
 
@@ -26,9 +28,19 @@ line has moved, the row keeps its fault and takes the new line number.
 `draw.sh` draws from the last commit, so edits in progress never reach the table. It exports `rtl/` and `dv/` of `HEAD`
 into `build/mutants/draw/tree`, lists the candidate lines of each unit, shuffles the control and datapath lists with
 `shuf --random-source=dv/mutants/seed`, and takes lines from the top of each list. With a table present it must be
-given the number of control and datapath rows to add (for example `dv/mutants/draw.sh 0 1`). It then first moves the
-line number of every row whose text now stands exactly once elsewhere in its file, removes the rows whose text is
-gone, and skips lines that already have a row. The table must be committed again before the new rows are run.
+given the number of control and datapath rows to add, and it may be given the units to draw from (for example
+`dv/mutants/draw.sh 0 1`, or `dv/mutants/draw.sh 3 2 pixel`). It then first moves the rows whose line has moved,
+removes the rows whose text is gone, and skips lines that already have a row. A row follows its line through the
+changes of its file since the table was last committed, and when that line was edited it takes the one line elsewhere
+that still holds its text. `draw.sh 0 0` moves the rows without drawing. The table must be committed again before the
+new rows are run. Rows 32 to 36 were drawn with
+`draw.sh 3 2 pixel` and rows 37 to 41 with `draw.sh 2 3 dmem`.
+
+The units, their files and their lint sources are listed in `mutate.py`. A unit is linted with the waivers and
+packages of its own testbench, every wrapper in `rtl/common` and every file of the unit. Verilator drops the modules
+that the top does not use, so a wrapper added to a unit later needs no change here. The DMA unit is listed by pattern
+(every file in `rtl/dma` except packages) because its file list is not settled yet. Its rows are drawn once its unit
+testbench passes.
 
 Blank, comment, declaration, port, instance, `begin`/`end`, loop header and reset-condition lines are never candidates,
 and neither are the lint sinks for unused fields. A line is control when it is an `if` condition, when its expression
@@ -60,9 +72,14 @@ and for `fbd_top`. A line where no operator applies is passed over.
 
 `make mutants` runs `dv/mutants/run.py`. It refuses a table that differs from the last commit. Each row gets its own
 copy of `rtl/` and `dv/` under `build/mutants/<id>/`, the line is replaced, the copy is linted as in the draw, and the
-row's test runs in the copy with `BUILD_ROOT` inside it. Four rows run at a time, and every test is stopped after
-1800 s of wall time. A full run takes longer than the 10 minutes allowed for a CI list, so it is a make target and
-not a line in `dv/tests/lists`.
+row's test runs in the copy with `BUILD_ROOT` inside it. The test is the unit testbench, which builds only the unit's
+own files. Four rows run at a time, and every test is stopped after 1800 s of wall time.
+
+CI runs `make mutants MUTANT_FLAGS=--ci` after `make test`, so the unit testbenches are known to pass on the
+unchanged design. With `--ci` (or `--first-kill` alone) the logs of a test are read every 2 s, and the test is
+stopped as soon as a check, an assertion or a watchdog has failed, which leaves the remaining parameter sets of a
+killed row unbuilt. Only survivors run their testbench to the end. The wall-time limit is then 600 s, and the
+testbench builds of killed rows are deleted.
 
 | Result | Meaning | Counts as |
 | ------ | ------- | --------- |
