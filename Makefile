@@ -39,9 +39,13 @@ model:
 clean:
 	rm -rf $(BUILD)
 
-.PHONY: mutants
+.PHONY: mutants refline
+MUTANT_FLAGS ?=
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) $(MUTANT_FLAGS)
+
+refline:
+	$(PYTHON) dv/scripts/refline_target.py --build $(BUILD)
 
 define newline
 

@@ -103,14 +103,14 @@ void HostPort::reset_state() {
 void HostPort::drive() {
   Vfbd_top &top = bench_.top();
 
-  if (!write_ && !write_queue_.empty() && !bench_.in_reset()) {
+  if (!write_ && !write_queue_.empty() && !bench_.in_reset() && bench_.cycle() >= write_queue_.front()->not_before) {
     write_ = write_queue_.front();
     write_queue_.pop_front();
     aw_wait_ = pick_delay();
     w_wait_ = pick_delay();
     aw_sent_ = w_sent_ = false;
   }
-  if (!read_ && !read_queue_.empty() && !bench_.in_reset()) {
+  if (!read_ && !read_queue_.empty() && !bench_.in_reset() && bench_.cycle() >= read_queue_.front()->not_before) {
     read_ = read_queue_.front();
     read_queue_.pop_front();
     ar_wait_ = pick_delay();
@@ -153,6 +153,8 @@ void HostPort::sample() {
     if (top.s_axil_bvalid || top.s_axil_rvalid) bench_.fail("host slave response while rst_n is asserted");
     return;
   }
+  if (write_ && top.s_axil_bvalid && write_->response_cycle == 0) write_->response_cycle = bench_.cycle();
+  if (read_ && top.s_axil_rvalid && read_->response_cycle == 0) read_->response_cycle = bench_.cycle();
   if (b_fire_ && (!write_ || !aw_sent_ || !w_sent_)) bench_.fail("host write response without a complete request");
   if (r_fire_ && (!read_ || !ar_sent_)) bench_.fail("host read response without a request");
 }
@@ -308,30 +310,6 @@ void StreamSink::update() {
   if (fire_) beats_.push_back(ReceivedBeat{current_, bench_.cycle() - 1});
 }
 
-// system memory master, idle in this release
-
-void MasterPort::drive() {
-  Vfbd_top &top = bench_.top();
-  top.m_axi_awready = bench_.chance(50);
-  top.m_axi_wready = bench_.chance(50);
-  top.m_axi_arready = bench_.chance(50);
-  top.m_axi_bvalid = 0;
-  top.m_axi_bid = 0;
-  top.m_axi_bresp = 0;
-  top.m_axi_rvalid = 0;
-  top.m_axi_rid = 0;
-  top.m_axi_rresp = 0;
-  top.m_axi_rlast = 0;
-  for (int word = 0; word < 4; ++word) top.m_axi_rdata[word] = 0;
-}
-
-void MasterPort::sample() {
-  Vfbd_top &top = bench_.top();
-  if (top.m_axi_awvalid || top.m_axi_wvalid || top.m_axi_arvalid) bench_.fail("system memory master left idle");
-  if (!bench_.in_reset() && (!top.m_axi_bready || !top.m_axi_rready))
-    bench_.fail("system memory master bready or rready low");
-}
-
 // trace
 
 void Trace::clear() {
@@ -341,6 +319,7 @@ void Trace::clear() {
   stall_by_cycle.clear();
   kind_by_cycle.clear();
   port_stalls_ = stream_stalls_ = idle_cycles_ = 0;
+  dmem_waits = DmemWaits();
 }
 
 void Trace::on_cycle(bool issue, uint32_t pc, int stall, bool error, int cause) {
@@ -374,13 +353,23 @@ void Trace::on_vector_write(int port, int index, int lanes, const uint32_t *word
   writes.push_back(std::move(record));
 }
 
+void Trace::on_dmem_wait(int requester, int kind, int cycles) {
+  if (requester < 0 || requester >= DMEM_REQUESTERS || kind < 0 || kind >= DMEM_KINDS) {
+    if (current_bench()) current_bench()->fail("data-memory wait probe: unknown requester or class");
+    return;
+  }
+  uint32_t &longest = dmem_waits.longest[requester][kind];
+  if (static_cast<uint32_t>(cycles) > longest) longest = static_cast<uint32_t>(cycles);
+  ++dmem_waits.count[requester][kind];
+}
+
 // bench
 
 Bench::Bench(const std::string &test, uint64_t seed, int argc, char **argv)
     : host(*this),
       source(*this),
       sink(*this),
-      master(*this),
+      memory(*this),
       test_(test),
       seed_(seed),
       config_(build_config()),
@@ -443,7 +432,7 @@ void Bench::tick(uint64_t count) {
     host.drive();
     source.drive();
     sink.drive();
-    master.drive();
+    memory.drive();
     top_->clk = 0;
     context_->timeInc(1);
     top_->eval();
@@ -451,7 +440,7 @@ void Bench::tick(uint64_t count) {
     host.sample();
     source.sample();
     sink.sample();
-    master.sample();
+    memory.sample();
 
     trace.cycle = cycle_;
     top_->clk = 1;
@@ -462,6 +451,7 @@ void Bench::tick(uint64_t count) {
     host.update();
     source.update();
     sink.update();
+    memory.update();
 
     if (context_->gotError()) {
       fail("simulator reported an error (assertion)");
@@ -558,6 +548,10 @@ void fbd_dmem_probe_cycle(svBit core_reset, svBit core_idle, svBit host_ready) {
   if (core_reset && !trace.core_reset_level)
     trace.core_resets.push_back(fbd::tb::CoreResetRecord{trace.cycle, core_idle == 0, host_ready == 0});
   trace.core_reset_level = core_reset != 0;
+}
+
+void fbd_dmem_wait(int requester, int kind, int cycles) {
+  if (current_bench()) current_bench()->trace.on_dmem_wait(requester, kind, cycles);
 }
 
 void fbd_trace_vector_write(int port, int index, int lanes, const svBitVecVal *data) {

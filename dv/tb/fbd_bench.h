@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "fbd_axi_memory.h"
 #include "fbd_encode.h"
 
 class Vfbd_top;
@@ -53,6 +54,10 @@ struct HostOp {
   uint64_t start_cycle = 0;
   uint64_t accept_cycle = 0;
   uint64_t done_cycle = 0;
+  // cycle in which bvalid or rvalid was first high for this op, as the trace counts cycles
+  uint64_t response_cycle = 0;
+  // valid is not offered before this cycle
+  uint64_t not_before = 0;
 };
 
 using HostOpPtr = std::shared_ptr<HostOp>;
@@ -182,16 +187,6 @@ class StreamSink {
   std::vector<ReceivedBeat> beats_;
 };
 
-class MasterPort {
- public:
-  explicit MasterPort(Bench &bench) : bench_(bench) {}
-  void drive();
-  void sample();
-
- private:
-  Bench &bench_;
-};
-
 struct IssueRecord {
   uint32_t pc;
   uint64_t cycle;
@@ -222,12 +217,23 @@ struct ErrorRecord {
   int cause;
 };
 
+// data-memory requests as the wait probe numbers them
+enum DmemRequester { DMEM_CORE = 0, DMEM_DMA = 1, DMEM_HOST = 2, DMEM_REQUESTERS = 3 };
+enum DmemKind { DMEM_READ = 0, DMEM_WRITE = 1, DMEM_SYNC_READ = 2, DMEM_SYNC_WRITE = 3, DMEM_ATOMIC = 4, DMEM_KINDS = 5 };
+
+// longest wait at each arbiter port, transfer and response cycles included
+struct DmemWaits {
+  uint32_t longest[DMEM_REQUESTERS][DMEM_KINDS] = {};
+  uint64_t count[DMEM_REQUESTERS][DMEM_KINDS] = {};
+};
+
 class Trace {
  public:
   void clear();
   void on_cycle(bool issue, uint32_t pc, int stall, bool error, int cause);
   void on_scalar_write(int port, int index, uint32_t data);
   void on_vector_write(int port, int index, int lanes, const uint32_t *words);
+  void on_dmem_wait(int requester, int kind, int cycles);
 
   std::vector<IssueRecord> issues;
   std::vector<WriteRecord> writes;
@@ -239,6 +245,7 @@ class Trace {
   std::function<void(const IssueRecord &)> on_issue;
   uint64_t cycle = 0;
   std::vector<CoreResetRecord> core_resets;
+  DmemWaits dmem_waits;
   bool core_reset_level = false;
 
  private:
@@ -285,7 +292,7 @@ class Bench {
   HostPort host;
   StreamSource source;
   StreamSink sink;
-  MasterPort master;
+  AxiMemory memory;
   Trace trace;
 
  private:

@@ -96,3 +96,75 @@ module fbd_dmem_probe (
 endmodule
 
 bind fbd_dmem fbd_dmem_probe u_dmem_probe (.*);
+
+module fbd_dmem_wait_probe
+  import fbd_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    input logic     scalar_dmem_req_valid,
+    input mem_req_t scalar_dmem_req,
+    input logic     dmem_scalar_req_ready,
+    input logic     dmem_scalar_rsp_valid,
+    input logic     dma_dmem_req_valid,
+    input mem_req_t dma_dmem_req,
+    input logic     dmem_dma_req_ready,
+    input logic     dmem_dma_rsp_valid,
+    input logic     host_dmem_req_valid,
+    input mem_req_t host_dmem_req,
+    input logic     dmem_host_req_ready,
+    input logic     dmem_host_rsp_valid
+);
+
+  localparam int unsigned REQUESTERS = 3;
+
+  // request classes as the harness numbers them: 0 read, 1 write, 2 and 3 the same in the
+  // synchronisation window, 4 atomic
+  import "DPI-C" function void fbd_dmem_wait(
+    input int requester,
+    input int kind,
+    input int cycles
+  );
+
+  function automatic int kind_of(mem_req_t request);
+    logic in_window;
+
+    in_window = request.addr >= DMEM_ADDR_BITS'(SYNC_BASE);
+    if (request.op == MEM_TAS || request.op == MEM_FAA) return 4;
+    if (request.op == MEM_READ) return in_window ? 2 : 0;
+    return in_window ? 3 : 1;
+  endfunction
+
+  logic     [REQUESTERS-1:0] transfer;
+  logic     [REQUESTERS-1:0] response;
+  mem_req_t [REQUESTERS-1:0] request;
+  logic     [REQUESTERS-1:0] open_q;
+  int                        kind_q   [REQUESTERS];
+  int                        elapsed_q[REQUESTERS];
+
+  assign transfer = {host_dmem_req_valid && dmem_host_req_ready, dma_dmem_req_valid && dmem_dma_req_ready,
+                     scalar_dmem_req_valid && dmem_scalar_req_ready};
+  assign response = {dmem_host_rsp_valid, dmem_dma_rsp_valid, dmem_scalar_rsp_valid};
+  assign request = {host_dmem_req, dma_dmem_req, scalar_dmem_req};
+
+  // cycles from the transfer to the response, both included
+  always @(posedge clk) begin
+    for (int requester = 0; requester < REQUESTERS; requester++) begin
+      if (!rst_n) begin
+        open_q[requester] <= 1'b0;
+      end else if (transfer[requester]) begin
+        open_q[requester]    <= 1'b1;
+        kind_q[requester]    <= kind_of(request[requester]);
+        elapsed_q[requester] <= 1;
+      end else if (open_q[requester] && response[requester]) begin
+        fbd_dmem_wait(requester, kind_q[requester], elapsed_q[requester] + 1);
+        open_q[requester] <= 1'b0;
+      end else if (open_q[requester]) begin
+        elapsed_q[requester] <= elapsed_q[requester] + 1;
+      end
+    end
+  end
+
+endmodule
+
+bind fbd_dmem fbd_dmem_wait_probe u_dmem_wait_probe (.*);

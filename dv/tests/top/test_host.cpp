@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 
 #include "fbd_model.h"
@@ -52,9 +53,202 @@ std::vector<std::pair<uint32_t, uint32_t>> small_stream_setup(Bench &bench) {
   return {{CSR_IN_FORMAT, 1}, {CSR_LINE_WIDTH, lanes}, {CSR_OUT_WIDTH, lanes}, {CSR_WFL_THRESHOLD, 0}};
 }
 
+// one frame line of MAX_LINE pixels through pop, subtract and push, under the reset values of the stream registers
+Program full_line_program(int words) {
+  Program program;
+  program.add(s_wff());
+  program.add(s_li(1, words - 1), v_bcasti(3, 0x0011));
+  program.nops(2);
+  program.add(s_wfl());
+  uint32_t word_loop = program.add();
+  program.nops(2);
+  program.add(s_pop(1));
+  program.add(0, v_sub(2, 1, 3));
+  program.add();
+  uint32_t word_end = program.add(s_push(2));
+  program.add(s_pop(1));
+  program.add(0, v_sub(2, 1, 3));
+  program.add();
+  program.add(s_push(2, true));
+  program.add(s_halt());
+  program.set_scalar(word_loop, s_loopr(1, word_end));
+  return program;
+}
+
+// cycles from the handshake of a host op to the first cycle of its response
+uint64_t response_latency(const tb::HostOpPtr &op) { return op->response_cycle - (op->accept_cycle - 1); }
+
+// ticks until every op is answered and the cycle is reached; returns the cycle of the first input handshake
+uint64_t tick_watching_input(Bench &bench, const std::vector<tb::HostOpPtr> &ops, uint64_t until) {
+  uint64_t first_input = 0;
+  size_t sent = bench.source.sent();
+  auto finished = [&] {
+    for (const tb::HostOpPtr &op : ops)
+      if (!op->done) return false;
+    return bench.cycle() >= until;
+  };
+  uint64_t end = bench.cycle() + 2000;
+  while (!finished()) {
+    if (bench.cycle() > end) {
+      bench.fail("host ops around the core reset release never finished");
+      throw tb::TestAbort("core reset release");
+    }
+    bench.tick();
+    if (first_input == 0 && bench.source.sent() != sent) first_input = bench.cycle() - 1;
+  }
+  return first_input;
+}
+
 }  // namespace
 
-// rst_n released with host reads and a stream beat already waiting
+// rst_n released with a stream beat, a host read and a host write offered in its first cycle
+TOP_TEST(reset_stream_first_cycle) {
+  const tb::BuildConfig &config = bench.config();
+  Scenario scenario = make_scenario("reset_stream_first_cycle", full_line_program(config.max_line / config.lanes));
+  scenario.input = tb::make_lines(random_lines(bench, 1, config.max_line, 16), 1, true);
+  scenario.preloaded = true;
+  bench.host.set_delays(0, 100);
+
+  bench.set_rst_n(false);
+  bench.tick(6);
+  bench.source.enqueue(scenario.input);
+  tb::HostOpPtr status = bench.host.post_read(CSR_STATUS);
+  tb::HostOpPtr scratch = bench.host.post_write(CSR_SCRATCH, 0x600dcafe);
+  uint64_t release = bench.cycle();
+  bench.set_rst_n(true);
+  bench.tick_until([&] { return bench.source.sent() != 0; }, 1000, "the first input beat after rst_n");
+  bench.note("first input beat taken " + std::to_string(bench.cycle() - 1 - release) + " cycles after the release");
+  bench.host.wait(status);
+  bench.host.wait(scratch);
+  expect_value(bench, "STATUS read from the first cycle", tb::model_reset_value(CSR_STATUS, config), status->read_data);
+  expect_value(bench, "SCRATCH written from the first cycle", 0x600dcafe, bench.host.read(CSR_SCRATCH));
+  if (bench.top().irq) bench.fail("irq high after rst_n");
+
+  // the beats taken before the program was there are the start of its line
+  bench.load_program(scenario.program);
+  tb::run_and_compare(bench, scenario);
+}
+
+// Core soft reset released with a stream beat offered throughout, and a run command and an instruction memory
+// read placed at the last cycle of the reset and at the first cycle after it.
+TOP_TEST(core_reset_first_cycle) {
+  bench.host.set_delays(0, 100);
+  Program program = small_stream_program();
+  Scenario scenario = make_scenario("core_reset_first_cycle", program);
+  scenario.setup = small_stream_setup(bench);
+  scenario.input = one_line(bench);
+  scenario.preloaded = true;
+  for (const auto &write : scenario.setup) bench.host.write(write.first, write.second);
+  bench.load_program(scenario.program);
+  bench.host.write(CSR_START_PC, 0);
+
+  // response latencies of a register write and of an answered and a refused instruction memory read
+  const uint32_t probe_address = HOST_IMEM_BASE + 16 * 3 + 4;
+  const uint32_t probe_word = scenario.program[3].word[1];
+  tb::HostOpPtr write_probe = bench.host.post_write(CSR_SCRATCH, 0);
+  bench.host.wait(write_probe);
+  tb::HostOpPtr read_probe = bench.host.post_read(probe_address);
+  bench.host.wait(read_probe);
+  bench.host.write(CSR_CTRL, 1u << CTRL_CORE_RESET);
+  tb::HostOpPtr refused_probe = bench.host.post_read(probe_address, Response::SlvErr);
+  bench.host.wait(refused_probe);
+  bench.host.write(CSR_CTRL, 0);
+  bench.tick(20);
+  const uint64_t write_latency = response_latency(write_probe);
+  const uint64_t read_latency = response_latency(read_probe);
+  const uint64_t refused_latency = response_latency(refused_probe);
+  bench.note("response latency: register write " + std::to_string(write_latency) + ", instruction memory read " +
+             std::to_string(read_latency) + ", refused " + std::to_string(refused_latency));
+
+  // A run command is accepted from the third cycle after bvalid of the clearing write rises (the data memory is
+  // idle), which is where the core and the input stream start. Round 0 aims a run command and a read at the cycle
+  // before. The run there needs a write answered one cycle after its handshake, because it follows the clearing
+  // write on the one write channel. A read is refused where even its answered form would take effect before the
+  // first cycle, and answered where even its refused form would take effect in it. An answered read takes effect
+  // two cycles before rvalid rises, and a refused one is taken to act in the cycle before, as a register read.
+  // Round 1 has the read in the first cycle and round 2 the run, because a read and a run taking effect together
+  // may be ordered either way.
+  for (int round = 0; round < 3; ++round) {
+    const bool early = round == 0;
+    const bool place_run = round == 2 || (early && write_latency <= 1);
+    const bool place_read = round != 2;
+    if (early && !place_run)
+      bench.note("round 0 runs without a run command: with a write latency of " + std::to_string(write_latency) +
+                 " none can reach the core in the last reset cycle");
+    bench.host.write(CSR_CTRL, 1u << CTRL_CORE_RESET);
+    bench.host.write(CSR_IRQ_STATUS, 0xff);
+    bench.host.write(CSR_ERROR_STATUS, 0xf);
+    bench.source.clear();
+    bench.source.enqueue(scenario.input);
+    size_t sent_before = bench.source.sent();
+    bench.tick(20);
+    if (bench.source.sent() != sent_before) bench.fail("input beat taken during the core soft reset");
+
+    auto release = [&, early, place_run, place_read, round](Bench &target) {
+      uint64_t handshake = target.cycle() + 4;
+      uint64_t clear_response = handshake + write_latency;
+      uint64_t first = clear_response + 3;
+      // a run behind the clearing write on the one write channel cannot be answered before this
+      uint64_t run_response = std::max(early ? first - 1 : first, clear_response + 1 + write_latency);
+      uint64_t read_handshake =
+          early ? first + 1 - read_latency : std::max(first + 1 - refused_latency, first + 2 - read_latency);
+      std::vector<tb::HostOpPtr> ops;
+      tb::HostOpPtr clear = target.host.post_write(CSR_CTRL, 0);
+      clear->not_before = handshake;
+      ops.push_back(clear);
+      tb::HostOpPtr run;
+      if (place_run) {
+        run = target.host.post_write(CSR_CTRL, 1u << CTRL_RUN);
+        run->not_before = run_response - write_latency;
+        ops.push_back(run);
+      }
+      tb::HostOpPtr imem;
+      if (place_read) {
+        imem = target.host.post_read(probe_address, Response::Any);
+        imem->not_before = read_handshake;
+        ops.push_back(imem);
+      }
+      uint64_t first_input = tick_watching_input(target, ops, first + 2);
+
+      std::string name = "round " + std::to_string(round) + ": ";
+      if (run && run_response > first)
+        target.note(name + "the run command reaches the core " + std::to_string(run_response - first) +
+                    " cycles after the first cycle that takes it, the earliest the write channel allows");
+      if (clear->response_cycle != clear_response || (run && run->response_cycle != run_response) ||
+          (imem && imem->accept_cycle - 1 != read_handshake))
+        target.fail(name + "host ops not placed at the planned cycles");
+      int read_expected = static_cast<int>(early ? Response::SlvErr : Response::Okay);
+      if (imem && imem->response != read_expected)
+        target.fail(name + "instruction memory read taking effect in cycle " + std::to_string(imem->response_cycle - 1) +
+                    " answered " + std::to_string(imem->response) + ", the first cycle after the reset is " +
+                    std::to_string(first));
+      else if (imem && !early && imem->read_data != probe_word)
+        target.fail(name + "instruction memory read after the reset: expected " + hex(probe_word) + ", seen " +
+                    hex(imem->read_data));
+      if (first_input != first)
+        target.fail(name + "first input beat taken in cycle " + std::to_string(first_input) + ", expected " +
+                    std::to_string(first));
+    };
+
+    if (round != 2) {
+      bench.trace.clear();
+      release(bench);
+      bench.tick(40);
+      if (!bench.trace.issues.empty()) bench.fail("round " + std::to_string(round) + ": bundle issued with no run command after the reset");
+      uint32_t status = bench.host.read(CSR_STATUS);
+      if (!(status & (1u << STATUS_HALTED)) || (status & (1u << STATUS_CORE_RESET)))
+        bench.fail("STATUS after the ignored run is " + hex(status));
+      continue;
+    }
+    scenario.launch = release;
+    tb::run_and_compare(bench, scenario);
+    if (bench.source.sent() - sent_before != scenario.input.size())
+      bench.fail("input beats taken: " + std::to_string(bench.source.sent() - sent_before) + " of " +
+                 std::to_string(scenario.input.size()));
+  }
+}
+
+// rst_n released with host reads and a write already waiting
 TOP_TEST(reset_first_access) {
   const tb::BuildConfig &config = bench.config();
   bench.host.set_delays(0, 100);

@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
+#include <map>
 #include <sstream>
 
 #include "fbd_model.h"
@@ -22,112 +23,6 @@ constexpr int STATUS_WAITING_BIT = 4;
 
 using Writes = std::vector<std::pair<uint32_t, uint32_t>>;
 using tb::HostOpPtr;
-
-// NumPy curves and SciPy chroma filters, written to the work folder at run time
-const char *const pixel_reference_py = R"PY(
-import argparse
-import sys
-
-import numpy as np
-from scipy import ndimage
-
-
-def curve(arguments):
-    sys.path.insert(0, arguments.py)
-    import gamma_tables
-
-    codes = np.arange(4096, dtype=np.int64)
-    rows = [gamma_tables.target(gamma_tables.CURVES[name], codes << 4) / 8.0 for name in gamma_tables.TABLE_CURVES]
-    np.savetxt(arguments.output, np.array(rows), fmt="%.9f")
-
-
-def saturate(values):
-    return np.clip(values, -32768, 32767)
-
-
-def round_shift(total, shift):
-    if shift > 0:
-        total = total + (1 << (shift - 1))
-    return total >> shift
-
-
-def down(line, width, padded, taps, shift):
-    extended = np.full(padded, line[width - 1], dtype=np.int64)
-    extended[:width] = line[:width]
-    weights = np.array([taps[3], taps[2], taps[1], taps[0], taps[1], taps[2], taps[3]], dtype=np.float64)
-    # integer sums far below 2**53, so the float correlation is exact
-    total = np.rint(ndimage.correlate1d(extended.astype(np.float64), weights, mode="nearest")).astype(np.int64)
-    return saturate(round_shift(total, shift))[0::2]
-
-
-def up(samples, width, padded, u0, u1, shift):
-    count = (width + 1) // 2
-
-    def sample(q):
-        return samples[np.clip(q, 0, count - 1)]
-
-    p = np.arange(padded, dtype=np.int64)
-    q = (p - 1) // 2
-    odd = saturate(round_shift(u0 * (sample(q) + sample(q + 1)) + u1 * (sample(q - 1) + sample(q + 2)), shift))
-    return np.where(p % 2 == 0, sample(p // 2), odd)
-
-
-def chroma(arguments):
-    lanes = arguments.lanes
-    data = np.fromfile(arguments.input, dtype="<i2").astype(np.int64)
-    vectors = []
-    offset = 0
-    for text in arguments.line:
-        width, c0, c1, c2, c3, down_shift, u0, u1, up_shift = (int(item) for item in text.split(","))
-        cb = data[offset : offset + width]
-        cr = data[offset + width : offset + 2 * width]
-        offset += 2 * width
-        words = -(-width // lanes)
-        padded = words * lanes
-        down_cb = down(cb, width, padded, (c0, c1, c2, c3), down_shift)
-        down_cr = down(cr, width, padded, (c0, c1, c2, c3), down_shift)
-        interleaved = np.empty(padded, dtype=np.int64)
-        interleaved[0::2] = down_cb
-        interleaved[1::2] = down_cr
-        up_cb = up(down_cb, width, padded, u0, u1, up_shift)
-        up_cr = up(down_cr, width, padded, u0, u1, up_shift)
-
-        # push order of the program: D(k-1) for k = 1..N, then Cb, Cr, packlo, packhi, unpacky, unpackc of word k-2
-        half = lanes // 2
-        for k in range(1, words + 2):
-            if k <= words:
-                vectors.append(interleaved[(k - 1) * lanes : k * lanes])
-            if k >= 2:
-                w = k - 2
-                ucb = up_cb[w * lanes : (w + 1) * lanes]
-                ucr = up_cr[w * lanes : (w + 1) * lanes]
-                low = np.empty(lanes, dtype=np.int64)
-                high = np.empty(lanes, dtype=np.int64)
-                low[0::2], low[1::2] = ucb[:half], ucr[:half]
-                high[0::2], high[1::2] = ucb[half:], ucr[half:]
-                vectors.extend([ucb, ucr, low, high, ucb, ucr])
-    np.concatenate(vectors).astype("<i2").tofile(arguments.output)
-
-
-def main():
-    parser = argparse.ArgumentParser()
-    commands = parser.add_subparsers(dest="command", required=True)
-    curve_parser = commands.add_parser("curve")
-    curve_parser.add_argument("--py", required=True)
-    curve_parser.add_argument("--output", required=True)
-    chroma_parser = commands.add_parser("chroma")
-    chroma_parser.add_argument("--lanes", type=int, required=True)
-    chroma_parser.add_argument("--input", required=True)
-    chroma_parser.add_argument("--output", required=True)
-    chroma_parser.add_argument("--line", action="append", required=True)
-    arguments = parser.parse_args()
-    curve(arguments) if arguments.command == "curve" else chroma(arguments)
-    return 0
-
-
-if __name__ == "__main__":
-    sys.exit(main())
-)PY";
 
 struct GammaSet {
   uint32_t words[4][128];
@@ -157,11 +52,7 @@ void run_python(Bench &bench, const std::string &arguments) {
   }
 }
 
-std::string reference_script(Bench &bench) {
-  std::string path = work_stem(bench) + "_pixel_reference.py";
-  std::ofstream(path) << pixel_reference_py;
-  return path;
-}
+std::string reference_script() { return root_path() + "/dv/py/pixel_reference.py"; }
 
 // the four reference tables and the formula output for every 12-bit code
 GammaSet reference_tables(Bench &bench, std::vector<std::vector<int>> *expected = nullptr) {
@@ -399,9 +290,8 @@ TOP_TEST(pixel_gamma_tables) {
   const int width = 1024;
   std::vector<std::vector<int>> formula;
   GammaSet set = reference_tables(bench, &formula);
-  std::string script = reference_script(bench);
   std::string curve_path = work_stem(bench) + "_curve.txt";
-  if (!tb::model_only) run_python(bench, script + " curve --py " + root_path() + "/dv/py --output " + curve_path);
+  if (!tb::model_only) run_python(bench, reference_script() + " curve --output " + curve_path);
 
   std::vector<uint16_t> inputs;
   for (int code = 0; code < 4096; ++code) inputs.push_back(static_cast<uint16_t>(code << 4));
@@ -578,8 +468,35 @@ TOP_TEST(pixel_gamma_swap) {
   bench.host.set_delays(3, 70);
 }
 
-// back-to-back gammas while the host writes the shadow bank, then a swap to what it wrote
-TOP_TEST(pixel_gamma_shadow_writes) {
+// A register access, shadow window included, takes effect in the cycle before its response rises.
+constexpr uint64_t RESPONSE_AFTER_EFFECT = 1;
+
+uint64_t effect_cycle(const HostOpPtr &op) { return op->response_cycle - RESPONSE_AFTER_EFFECT; }
+
+using Results = std::map<std::pair<int, int>, std::vector<std::vector<uint16_t>>>;
+
+Results results_by_register(const std::vector<tb::WriteRecord> &writes) {
+  Results results;
+  for (const tb::WriteRecord &write : writes) {
+    bool scalar = write.port <= tb::PORT_SRF_B;
+    std::vector<uint16_t> value = write.lanes;
+    if (scalar) value = {static_cast<uint16_t>(write.scalar), static_cast<uint16_t>(write.scalar >> 16)};
+    results[{scalar ? 0 : 1, write.index}].push_back(value);
+  }
+  return results;
+}
+
+bool same_results(const tb::Expected &expected, const tb::Observed &observed) {
+  if (expected.output.size() != observed.output.size()) return false;
+  for (size_t index = 0; index < expected.output.size(); ++index)
+    if (!(expected.output[index] == observed.output[index])) return false;
+  return results_by_register(expected.writes) == results_by_register(observed.writes);
+}
+
+// Gammas every second bundle while the host writes the shadow bank, then a swap to what it wrote. The racing
+// case posts the writes right behind the run command, shifted by the seed, so the first ones meet the
+// start-of-frame swap.
+void shadow_writes_case(Bench &bench, bool racing) {
   const int lanes = bench.config().lanes;
   GammaSet first = reference_tables(bench);
   GammaSet second = rotated(first, 3);
@@ -588,7 +505,7 @@ TOP_TEST(pixel_gamma_shadow_writes) {
   const int iterations = lines * groups_per_line;
 
   Scenario scenario;
-  scenario.name = "gamma_shadow_writes";
+  scenario.name = racing ? "gamma_shadow_writes" : "gamma_shadow_writes_after_swap";
   scenario.setup = {{CSR_IN_FORMAT, 1}, {CSR_LINE_WIDTH, static_cast<uint32_t>(lanes * groups_per_line)}};
   add_tables(scenario.setup, first);
   scenario.setup.push_back({GAMMA_CTRL, 1});
@@ -596,7 +513,6 @@ TOP_TEST(pixel_gamma_shadow_writes) {
   for (int line = 0; line < lines; ++line) values.push_back(random_inputs(bench, lanes * groups_per_line));
   scenario.input = tb::make_lines(values, 1, true);
 
-  // a gamma every second bundle
   Program program;
   uint32_t loop = program.add();
   program.nops(2);
@@ -618,10 +534,13 @@ TOP_TEST(pixel_gamma_shadow_writes) {
   scenario.program = program.bundles();
   scenario.cycle_limit = static_cast<uint64_t>(iterations) * 8 * 3 + 50000;
 
-  // reference: shadow writes with the core halted
+  // the zero values go first, because zero inputs are common and the first writes are the ones that race
   bench.host.set_delays(0, 100);
   Writes pass;
   add_tables(pass, second);
+  std::stable_partition(pass.begin(), pass.end(), [](const std::pair<uint32_t, uint32_t> &write) {
+    return write.first >= GAMMA_ZERO && write.first < GAMMA_ZERO + 16;
+  });
   std::vector<HostOpPtr> reference;
   for (size_t index = 0; index < 32; ++index) reference.push_back(bench.host.post_write(pass[index].first, pass[index].second));
   bench.tick_until([&] { return bench.host.idle(); }, 20000, "reference shadow writes");
@@ -634,15 +553,45 @@ TOP_TEST(pixel_gamma_shadow_writes) {
   stage.input = tb::make_lines({random_inputs(bench, lanes)}, 1, true);
   run.stages.push_back(stage);
 
-  // the model takes the shadow writes at the stage, the design while the gammas run
+  if (tb::model_only) {
+    StagedRun model_run = run;
+    model_run.stages[0].host.insert(model_run.stages[0].host.begin(), pass.begin(), pass.end());
+    staged_model(bench, scenario, model_run);
+    return;
+  }
+
+  // the swap is bracketed by GAMMA_STATUS reads polled back to back from the run command on
   std::vector<HostOpPtr> writes;
+  std::vector<HostOpPtr> polls;
+  HostOpPtr run_command;
+  uint32_t initial_bank = 0;
+  auto post_pass = [&](Bench &target) {
+    for (int round = 0; round < 2; ++round)
+      for (const auto &write : pass) writes.push_back(target.host.post_write(write.first, write.second));
+  };
   scenario.launch = [&](Bench &target) {
-    target.start(0);
-    for (int round = 0; round < 2; ++round) {
-      for (const auto &write : pass) {
-        writes.push_back(target.host.post_write(write.first, write.second));
-      }
+    initial_bank = target.host.read(GAMMA_STATUS) & 1;
+    target.host.write(CSR_START_PC, 0);
+    target.host.write(CSR_IRQ_STATUS, 0xff);
+    run_command = target.host.post_write(CSR_CTRL, 1u << CTRL_RUN);
+    target.host.wait(run_command);
+    if (racing) {
+      target.tick(bench.seed() % 3);
+      post_pass(target);
     }
+    uint64_t end = target.cycle() + 20000;
+    while (polls.empty() || (polls.back()->read_data & 1) == initial_bank) {
+      if (target.cycle() > end) {
+        target.fail("GAMMA_STATUS never showed the swap");
+        throw tb::TestAbort("swap");
+      }
+      polls.push_back(target.host.post_read(GAMMA_STATUS));
+      target.host.wait(polls.back());
+    }
+    uint32_t irq_status = target.host.read(CSR_IRQ_STATUS);
+    if (!((irq_status >> IRQ_GAMMA_SWAP) & 1))
+      target.fail("IRQ_STATUS.GAMMA_SWAP clear after GAMMA_STATUS showed the swap");
+    if (!racing) post_pass(target);
     target.tick_until([&] { return target.host.idle(); }, 40000, "shadow writes");
     for (const Stage &item : run.stages) {
       wait_for_stage(target, item.waiting_pc);
@@ -650,12 +599,77 @@ TOP_TEST(pixel_gamma_shadow_writes) {
       target.source.enqueue(item.input);
     }
   };
-  StagedRun model_run = run;
-  model_run.stages[0].host.insert(model_run.stages[0].host.begin(), pass.begin(), pass.end());
-  tb::Expected expected = staged_model(bench, scenario, model_run);
-  if (tb::model_only) return;
   tb::Observed observed = tb::run_rtl(bench, scenario);
-  tb::compare(bench, scenario, expected, observed);
+
+  // the swap cycle S satisfies last_old <= S < first_new
+  uint64_t last_old = run_command->response_cycle;
+  uint64_t first_new = effect_cycle(polls.back());
+  for (const HostOpPtr &poll : polls)
+    if ((poll->read_data & 1) == initial_bank) last_old = std::max(last_old, effect_cycle(poll));
+  for (const HostOpPtr &write : writes) {
+    if (write->response_cycle == 0) {
+      bench.fail("shadow write to " + std::to_string(write->address) + " never answered");
+      return;
+    }
+  }
+
+  // A write taken in or before the swap cycle goes to the bank that becomes active, so the model takes it
+  // before the run. A later one lands in the new shadow and reaches the model at the stage.
+  struct Candidate {
+    uint64_t swap;
+    size_t before;
+    tb::Expected expected;
+  };
+  std::vector<Candidate> candidates;
+  std::vector<bool> previous;
+  auto add_candidate = [&](uint64_t swap, const std::vector<bool> &before) {
+    Scenario model_scenario = scenario;
+    StagedRun model_run = run;
+    Writes later;
+    size_t count = 0;
+    for (size_t index = 0; index < writes.size(); ++index) {
+      std::pair<uint32_t, uint32_t> write{writes[index]->address, writes[index]->data};
+      if (before[index]) {
+        model_scenario.setup.push_back(write);
+        ++count;
+      } else {
+        later.push_back(write);
+      }
+    }
+    model_run.stages[0].host.insert(model_run.stages[0].host.begin(), later.begin(), later.end());
+    candidates.push_back({swap, count, staged_model(bench, model_scenario, model_run)});
+  };
+  for (uint64_t swap = last_old; swap < first_new; ++swap) {
+    std::vector<bool> before;
+    for (const HostOpPtr &write : writes) before.push_back(effect_cycle(write) <= swap);
+    if (!candidates.empty() && before == previous) continue;
+    previous = before;
+    add_candidate(swap, before);
+  }
+
+  // in the racing case every write after the swap must not fit as well, or the race decided nothing
+  if (racing) {
+    add_candidate(0, std::vector<bool>(writes.size(), false));
+    if (same_results(candidates.back().expected, observed))
+      bench.fail("the result does not depend on the writes that met the swap, so the racing case checks nothing");
+    candidates.pop_back();
+  }
+  size_t chosen = 0;
+  int matching = 0;
+  for (size_t index = 0; index < candidates.size(); ++index) {
+    if (!same_results(candidates[index].expected, observed)) continue;
+    if (matching++ == 0) chosen = index;
+  }
+  const Candidate &candidate = candidates[chosen];
+  bench.note("swap in cycle " + std::to_string(last_old) + " to " + std::to_string(first_new - 1) + " by " +
+             std::to_string(polls.size()) + " GAMMA_STATUS reads, " + std::to_string(candidates.size()) +
+             " orderings of the writes, " + std::to_string(matching) + " matching; " +
+             std::to_string(candidate.before) + " of " + std::to_string(writes.size()) +
+             " writes taken before the swap");
+  tb::compare(bench, scenario, candidate.expected, observed);
+  if (racing && (candidate.before == 0 || candidate.before == writes.size()))
+    bench.fail("no shadow write met the swap, so the racing case was not exercised");
+  if (!racing && candidate.before != 0) bench.fail("a shadow write posted after the swap was seen was taken before it");
 
   uint64_t longest = longest_service(writes);
   uint64_t during = 0;
@@ -671,6 +685,10 @@ TOP_TEST(pixel_gamma_shadow_writes) {
                std::to_string(baseline) + " with the core halted");
   if (during < pass.size()) bench.fail("fewer than one table set was written while the gammas ran");
 }
+
+TOP_TEST(pixel_gamma_shadow_writes) { shadow_writes_case(bench, true); }
+
+TOP_TEST(pixel_gamma_shadow_writes_after_swap) { shadow_writes_case(bench, false); }
 
 // gammas in flight while the output stalls the core, every phase of the two table reads
 void backpressure_case(Bench &bench, int ready_percent, int hold_cycles) {
@@ -854,7 +872,7 @@ TOP_TEST(pixel_chroma) {
     }
   }
   std::ostringstream arguments;
-  arguments << reference_script(bench) << " chroma --lanes " << lanes << " --input " << stem << "_chroma_in.raw"
+  arguments << reference_script() << " chroma --lanes " << lanes << " --input " << stem << "_chroma_in.raw"
             << " --output " << stem << "_chroma_expected.raw";
   for (const ChromaLine &line : lines)
     arguments << " --line " << line.width << "," << line.c[0] << "," << line.c[1] << "," << line.c[2] << ","
