@@ -8,3 +8,4 @@ dv/sva/fbd_axis_checker.sv
 dv/sva/fbd_axil_checker.sv
 dv/sva/fbd_stream_in_checker.sv
 dv/sva/fbd_dmem_checker.sv
+dv/sva/fbd_top_checker.sv

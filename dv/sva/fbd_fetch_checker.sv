@@ -26,6 +26,12 @@ module fbd_fetch_checker
     input logic                  redirect,
     input logic    [        1:0] loop_depth,
     input logic    [        1:0] redirect_depth,
+    input logic                  loop_inner_valid,
+    input logic    [        1:0] loop_inner_level,
+    input logic                  loop_push_request,
+    input logic    [        1:0] loop_step_depth,
+    input logic    [        1:0] loop_step_level,
+    input logic    [        1:0] loop_push_level,
     input logic                  new_capture,
     input logic                  fetch_scalar_valid_e,
     input bundle_t               fetch_scalar_bundle_e,
@@ -97,6 +103,19 @@ module fbd_fetch_checker
 
   assert_bypass_held :
   assert property (@(posedge clk) disable iff (!rst_n) buffer_bypass |-> f2_fresh && hold_load);
+
+  // loop stack levels
+  assert_inner_level_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loop_inner_valid |-> loop_inner_level < 2'(LOOP_LEVELS));
+
+  assert_enclosing_level_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loop_push_request && loop_step_depth != '0 |-> loop_step_level < 2'(LOOP_LEVELS));
+
+  // A push at level 3 would write no entry and wrap the depth to 0.
+  assert_push_level_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_push |-> loop_push_level < 2'(LOOP_LEVELS));
 
   // pipeline state
   assert_stopped_empty :
@@ -177,6 +196,12 @@ bind fbd_fetch fbd_fetch_checker u_fetch_checker (
     .redirect                  (redirect),
     .loop_depth                (u_loop_stack.depth_q),
     .redirect_depth            (u_loop_stack.redirect_depth),
+    .loop_inner_valid          (u_loop_stack.inner_valid),
+    .loop_inner_level          (u_loop_stack.inner_level),
+    .loop_push_request         (u_loop_stack.push_request),
+    .loop_step_depth           (u_loop_stack.step_depth),
+    .loop_step_level           (u_loop_stack.step_level),
+    .loop_push_level           (u_loop_stack.push_level),
     .new_capture               (u_loop_buffer.new_capture),
     .fetch_scalar_valid_e      (fetch_scalar_valid_e),
     .fetch_scalar_bundle_e     (fetch_scalar_bundle_e),

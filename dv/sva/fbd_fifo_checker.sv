@@ -44,6 +44,10 @@ module fbd_fifo_checker #(
   assert_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push_ready == (count != Depth));
 
+  // A push or pop that meets a clear is dropped, so the user must not send one.
+  assert_no_transfer_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !push && !pop);
+
   // occupancy update
   always_comb begin
     count_expected = count;

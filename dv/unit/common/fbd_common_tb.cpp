@@ -146,6 +146,10 @@ bool test_fifo(Bench& bench) {
       top->fifo_push_valid = chance(generator, push_percent);
       top->fifo_push_data = generator() & kFifoDataMask;
       top->fifo_pop_ready = chance(generator, pop_percent);
+      if (top->fifo_clear) {
+        top->fifo_push_valid = 0;
+        top->fifo_pop_ready = 0;
+      }
       bench.settle();
 
       // outputs against the model
