@@ -100,6 +100,19 @@ module fbd_scalar_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       scalar_window_adv_e |-> window_scalar_adv_ready);
 
+  // register file write groups, which hold without their enable and load with it
+  for (genvar index = 0; index < SREG_COUNT; index++) begin : g_register
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !fbd_scalar.u_regfile.g_register[index].register_write |=> $stable(
+        fbd_scalar.u_regfile.g_register[index].register_q
+    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fbd_scalar.u_regfile.g_register[index].register_write
+        |=> fbd_scalar.u_regfile.g_register[index].register_q === $past(
+        fbd_scalar.u_regfile.g_register[index].register_wdata
+    ));
+  end
+
 endmodule
 
 bind fbd_scalar fbd_scalar_checker u_scalar_checker (

@@ -51,9 +51,26 @@ module fbd_vector_checker
     input logic [ROUND_CONTROL_BITS-1:0] round_control_4,
 
     // accumulators
-    input logic                                          accumulator_write_3,
-    input logic [ACC_INDEX_BITS-1:0]                     accumulator_index_3,
-    input logic [     ACC_COUNT-1:0][LANES*ACC_BITS-1:0] accumulator
+    input logic [ACC_COUNT-1:0][LANES*ACC_BITS-1:0] accumulator,
+
+    // clock gate enables and the values loaded under them
+    input logic [DOT_TERMS_MAX-1:0] operand_load,
+    input logic [DOT_TERMS_MAX*VREG_BITS-1:0] operand_next,
+    input logic dot_issue,
+    input logic [DOT_TERMS_MAX*COEF_BITS-1:0] coefficient_next,
+    input logic [DOT_CONTROL_BITS-1:0] dot_control_next,
+    input logic alu_issue,
+    input logic [ALU_CONTROL_BITS-1:0] alu_control_next,
+    input logic load_2,
+    input logic [LANES*DOT_TERMS_MAX*PRODUCT_BITS-1:0] product_next,
+    input logic load_3,
+    input logic [LANES*SUM_BITS-1:0] sum_next,
+    input logic [LANES*ACC_BITS-1:0] base_value_next,
+    input logic [ACCUMULATE_CONTROL_BITS-1:0] dot_control_3_next,
+    input logic [ACC_COUNT-1:0] accumulator_load,
+    input logic [LANES*ACC_BITS-1:0] total_next,
+    input logic load_4,
+    input logic [ROUND_CONTROL_BITS-1:0] round_control_next
 );
 
   // The disable iff clauses sample the asynchronous reset on the clock, which
@@ -89,12 +106,98 @@ module fbd_vector_checker
       {total_4, round_control_4}
   ));
 
-  // accumulators change only when written
-  for (genvar a = 0; a < ACC_COUNT; a++) begin : gen_accumulator
-    assert_accumulator_written :
+  // gated groups hold without their enable and load with it
+  for (genvar t = 0; t < DOT_TERMS_MAX; t++) begin : gen_operand
+    assert_operand_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) !operand_load[t] |=> $stable(
+        operand_1[t*VREG_BITS+:VREG_BITS]
+    ));
+
+    assert_operand_load :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(accumulator_write_3 && accumulator_index_3 == ACC_INDEX_BITS'(a)) |=> $stable(
+        operand_load[t] |=> operand_1[t*VREG_BITS+:VREG_BITS] === $past(
+        operand_next[t*VREG_BITS+:VREG_BITS]
+    ));
+  end
+
+  assert_dot_1_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !dot_issue |=> $stable(
+      {coefficient_1, dot_control_1}
+  ));
+
+  assert_dot_1_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dot_issue |=> {coefficient_1, dot_control_1} === $past(
+      {coefficient_next, dot_control_next}
+  ));
+
+  assert_alu_1_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !alu_issue |=> $stable(alu_control_1));
+
+  assert_alu_1_load :
+  assert property (@(posedge clk) disable iff (!rst_n) alu_issue |=> alu_control_1 === $past(
+      alu_control_next
+  ));
+
+  assert_product_2_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !load_2 |=> $stable(
+      {product_2, dot_control_2}
+  ));
+
+  assert_product_2_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_2 |=> {product_2, dot_control_2} === $past(
+      {product_next, dot_control_1}
+  ));
+
+  assert_sum_3_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !load_3 |=> $stable(
+      {sum_3, base_value_3, dot_control_3}
+  ));
+
+  assert_sum_3_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_3 |=> {sum_3, base_value_3, dot_control_3} === $past(
+      {sum_next, base_value_next, dot_control_3_next}
+  ));
+
+  for (genvar a = 0; a < ACC_COUNT; a++) begin : gen_accumulator
+    assert_accumulator_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) !accumulator_load[a] |=> $stable(
         accumulator[a]
+    ));
+
+    assert_accumulator_load :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        accumulator_load[a] |=> accumulator[a] === $past(
+        total_next
+    ));
+  end
+
+  assert_total_4_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !load_4 |=> $stable(
+      {total_4, round_control_4}
+  ));
+
+  assert_total_4_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_4 |=> {total_4, round_control_4} === $past(
+      {total_next, round_control_next}
+  ));
+
+  // register file write groups, inside the generate scopes of the register file
+  for (genvar index = 0; index < VREG_COUNT; index++) begin : gen_register
+    assert_register_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !fbd_vector.u_vrf.gen_register[index].register_write |=> $stable(
+        fbd_vector.u_vrf.gen_register[index].register_q
+    ));
+
+    assert_register_load :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fbd_vector.u_vrf.gen_register[index].register_write
+        |=> fbd_vector.u_vrf.gen_register[index].register_q === $past(
+        fbd_vector.u_vrf.gen_register[index].register_wdata
     ));
   end
 
@@ -191,7 +294,22 @@ bind fbd_vector fbd_vector_checker #(
     .dot_control_3(dot_control_3_q),
     .total_4(total_4_q),
     .round_control_4(round_control_4_q),
-    .accumulator_write_3(accumulator_write_3),
-    .accumulator_index_3(dot_control_3_q.acc),
-    .accumulator(accumulator_q)
+    .accumulator(accumulator_q),
+    .operand_load(operand_load_e),
+    .operand_next(operand_e),
+    .dot_issue(dot_issue_e),
+    .coefficient_next(coefficient_e),
+    .dot_control_next(dot_control_e),
+    .alu_issue(alu_issue_e),
+    .alu_control_next(alu_control_e),
+    .load_2(load_2),
+    .product_next(product_1),
+    .load_3(load_3),
+    .sum_next(sum_2),
+    .base_value_next(base_value_2),
+    .dot_control_3_next(accumulate_control_2),
+    .accumulator_load(accumulator_load_3),
+    .total_next(total_3),
+    .load_4(load_4),
+    .round_control_next(round_control_3)
 );

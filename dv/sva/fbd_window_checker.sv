@@ -6,7 +6,9 @@ module fbd_window_checker
     parameter int MAX_LINE = MAX_LINE_DEFAULT,
     localparam int Buffers = WIN_ROWS - 1,
     localparam int BufferDepth = (MAX_LINE / LANES) * (LANES / 16),
-    localparam int AddressBits = $clog2(BufferDepth)
+    localparam int AddressBits = $clog2(BufferDepth),
+    localparam int MacroBits = 16 * LANE_BITS,
+    localparam int HoldEntries = 2
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -18,7 +20,15 @@ module fbd_window_checker
     input logic      [    Buffers-1:0] buffer_ce,
     input logic      [    Buffers-1:0] buffer_we,
     input logic      [AddressBits-1:0] buffer_address,
-    input logic                        hold_capture
+    input logic                        hold_capture,
+
+    // clock gate enables and the values loaded under them
+    input logic [    HoldEntries-1:0] hold_load,
+    input logic [      MacroBits-1:0] buffer_rdata [Buffers],
+    input logic                       incoming_load,
+    input logic [LANES*LANE_BITS-1:0] incoming,
+    input logic [LANES*LANE_BITS-1:0] lsu_rdata,
+    input logic                       window_shift
 );
 
   localparam int CountBits = $clog2(MAX_LINE / LANES + 1);
@@ -142,6 +152,49 @@ module fbd_window_checker
         buffer_we[buffer] |-> pass_first_now || int'(oldest_q) == buffer);
   end
 
+  // gated groups hold without their enable and load with it
+  logic [Buffers-1:0][MacroBits-1:0] read_data;
+
+  for (genvar buffer = 0; buffer < Buffers; buffer++) begin : g_read_data
+    assign read_data[buffer] = buffer_rdata[buffer];
+  end
+
+  for (genvar entry = 0; entry < HoldEntries; entry++) begin : g_hold_entry
+    assert_hold_entry_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) !hold_load[entry] |=> $stable(
+        fbd_window.g_hold_entry[entry].entry_q
+    ));
+
+    for (genvar buffer = 0; buffer < Buffers; buffer++) begin : g_buffer
+      assert_hold_entry_load :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          hold_load[entry] |=> fbd_window.g_hold_entry[entry].entry_q[buffer] === $past(
+          read_data[buffer]
+      ));
+    end
+  end
+
+  assert_incoming_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !incoming_load |=> $stable(incoming));
+
+  assert_incoming_load :
+  assert property (@(posedge clk) disable iff (!rst_n) incoming_load |=> incoming === $past(
+      lsu_rdata
+  ));
+
+  for (genvar row = 0; row < WIN_ROWS; row++) begin : g_row
+    assert_cells_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) !window_shift |=> $stable(
+        fbd_window.g_row[row].u_row.cells_q
+    ));
+
+    assert_cells_load :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        window_shift |=> fbd_window.g_row[row].u_row.cells_q === $past(
+        fbd_window.g_row[row].u_row.cells_next
+    ));
+  end
+
 endmodule
 
 bind fbd_window fbd_window_checker #(
@@ -159,5 +212,11 @@ bind fbd_window fbd_window_checker #(
     .buffer_ce               (buffer_ce),
     .buffer_we               (buffer_we),
     .buffer_address          (buffer_address),
-    .hold_capture            (hold_capture)
+    .hold_capture            (hold_capture),
+    .hold_load               (hold_load),
+    .buffer_rdata            (buffer_rdata),
+    .incoming_load           (incoming_load),
+    .incoming                (incoming_q),
+    .lsu_rdata               (vector_lsu_rdata_e),
+    .window_shift            (window_shift)
 );

@@ -19,25 +19,40 @@ module fbd_scalar_regfile
     output logic [      LANE_BITS-1:0] read_low_c
 );
 
-  logic [SREG_BITS-1:0] register_q[SREG_COUNT];
+  logic [SREG_BITS-1:0] register_value[SREG_COUNT];
 
   // port a and port b never name one register in one cycle, the write scoreboard faults that case
   for (genvar index = 0; index < SREG_COUNT; index++) begin : g_register
-    logic select_a;
-    logic select_b;
+    logic                 select_a;
+    logic                 select_b;
+    logic                 register_write;
+    logic [SREG_BITS-1:0] register_wdata;
+    logic [SREG_BITS-1:0] register_q;
+    logic                 register_clk;
 
     assign select_a = write_a && write_index_a == SREG_INDEX_BITS'(index);
     assign select_b = write_b && write_index_b == SREG_INDEX_BITS'(index);
+    assign register_write = select_a || select_b;
+    assign register_wdata = select_a ? write_data_a : write_data_b;
 
-    always_ff @(posedge clk) begin
-      if (select_a || select_b) begin
-        register_q[index] <= select_a ? write_data_a : write_data_b;
+    fbd_clock_gate u_clock_gate_register (
+        .clk        (clk),
+        .enable     (register_write),
+        .test_enable(1'b0),
+        .gated_clk  (register_clk)
+    );
+
+    always_ff @(posedge register_clk) begin
+      if (register_write) begin
+        register_q <= register_wdata;
       end
     end
+
+    assign register_value[index] = register_q;
   end
 
-  assign read_data_a = register_q[read_index_a];
-  assign read_data_b = register_q[read_index_b];
-  assign read_low_c  = register_q[read_index_c][LANE_BITS-1:0];
+  assign read_data_a = register_value[read_index_a];
+  assign read_data_b = register_value[read_index_b];
+  assign read_low_c  = register_value[read_index_c][LANE_BITS-1:0];
 
 endmodule

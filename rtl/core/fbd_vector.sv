@@ -313,23 +313,83 @@ module fbd_vector
   vector_t [DOT_TERMS_MAX-1:0] operand_1_q;
   logic [DOT_TERMS_MAX-1:0][COEF_BITS-1:0] coefficient_1_q;
   alu_control_t alu_control_1_q;
+  logic operand_outer_clk;
+  logic operand_va_clk;
+  logic operand_vb_clk;
+  logic operand_vc_clk;
+  logic [DOT_TERMS_MAX-1:0] operand_clk;
+  logic dot_1_clk;
+  logic alu_1_clk;
 
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < DOT_TERMS_MAX; t++) begin
+  fbd_clock_gate u_clock_gate_operand_outer (
+      .clk(clk),
+      .enable(operand_load_e[TERM_OUTER_LO]),
+      .test_enable(1'b0),
+      .gated_clk(operand_outer_clk)
+  );
+
+  fbd_clock_gate u_clock_gate_operand_va (
+      .clk(clk),
+      .enable(operand_load_e[TERM_VA]),
+      .test_enable(1'b0),
+      .gated_clk(operand_va_clk)
+  );
+
+  fbd_clock_gate u_clock_gate_operand_vb (
+      .clk(clk),
+      .enable(operand_load_e[TERM_VB]),
+      .test_enable(1'b0),
+      .gated_clk(operand_vb_clk)
+  );
+
+  fbd_clock_gate u_clock_gate_operand_vc (
+      .clk(clk),
+      .enable(operand_load_e[TERM_VC]),
+      .test_enable(1'b0),
+      .gated_clk(operand_vc_clk)
+  );
+
+  // the outer pair shares one clock
+  assign operand_clk[TERM_OUTER_LO] = operand_outer_clk;
+  assign operand_clk[TERM_VA] = operand_va_clk;
+  assign operand_clk[TERM_VB] = operand_vb_clk;
+  assign operand_clk[TERM_VC] = operand_vc_clk;
+  assign operand_clk[TERM_OUTER_HI] = operand_outer_clk;
+
+  for (genvar t = 0; t < DOT_TERMS_MAX; t++) begin : gen_operand
+    vector_t term_q;
+
+    always_ff @(posedge operand_clk[t]) begin
       if (operand_load_e[t]) begin
-        operand_1_q[t] <= operand_e[t];
+        term_q <= operand_e[t];
       end
     end
+
+    assign operand_1_q[t] = term_q;
   end
 
-  always_ff @(posedge clk) begin
+  fbd_clock_gate u_clock_gate_dot_1 (
+      .clk(clk),
+      .enable(dot_issue_e),
+      .test_enable(1'b0),
+      .gated_clk(dot_1_clk)
+  );
+
+  always_ff @(posedge dot_1_clk) begin
     if (dot_issue_e) begin
       coefficient_1_q <= coefficient_e;
       dot_control_1_q <= dot_control_e;
     end
   end
 
-  always_ff @(posedge clk) begin
+  fbd_clock_gate u_clock_gate_alu_1 (
+      .clk(clk),
+      .enable(alu_issue_e),
+      .test_enable(1'b0),
+      .gated_clk(alu_1_clk)
+  );
+
+  always_ff @(posedge alu_1_clk) begin
     if (alu_issue_e) begin
       alu_control_1_q <= alu_control_e;
     end
@@ -402,7 +462,16 @@ module fbd_vector
   end
 
   // stage +2: products
-  always_ff @(posedge clk) begin
+  logic product_2_clk;
+
+  fbd_clock_gate u_clock_gate_product_2 (
+      .clk(clk),
+      .enable(load_2),
+      .test_enable(1'b0),
+      .gated_clk(product_2_clk)
+  );
+
+  always_ff @(posedge product_2_clk) begin
     if (load_2) begin
       product_2_q <= product_1;
       dot_control_2_q <= dot_control_1_q;
@@ -422,7 +491,16 @@ module fbd_vector
     accumulate_control_2.sat_hi = dot_control_2_q.sat_hi;
   end
 
-  always_ff @(posedge clk) begin
+  logic sum_3_clk;
+
+  fbd_clock_gate u_clock_gate_sum_3 (
+      .clk(clk),
+      .enable(load_3),
+      .test_enable(1'b0),
+      .gated_clk(sum_3_clk)
+  );
+
+  always_ff @(posedge sum_3_clk) begin
     if (load_3) begin
       sum_3_q <= sum_2;
       base_value_3_q <= base_value_2;
@@ -431,12 +509,28 @@ module fbd_vector
   end
 
   // accumulators, read in +2 and written in +3
-  always_ff @(posedge clk) begin
-    for (int a = 0; a < ACC_COUNT; a++) begin
-      if (accumulator_write_3 && (dot_control_3_q.acc == ACC_INDEX_BITS'(a))) begin
-        accumulator_q[a] <= total_3;
+  logic [ACC_COUNT-1:0] accumulator_load_3;
+
+  for (genvar a = 0; a < ACC_COUNT; a++) begin : gen_accumulator
+    logic [LANES-1:0][ACC_BITS-1:0] value_q;
+    logic value_clk;
+
+    assign accumulator_load_3[a] = accumulator_write_3 && (dot_control_3_q.acc == ACC_INDEX_BITS'(a));
+
+    fbd_clock_gate u_clock_gate_accumulator (
+        .clk(clk),
+        .enable(accumulator_load_3[a]),
+        .test_enable(1'b0),
+        .gated_clk(value_clk)
+    );
+
+    always_ff @(posedge value_clk) begin
+      if (accumulator_load_3[a]) begin
+        value_q <= total_3;
       end
     end
+
+    assign accumulator_q[a] = value_q;
   end
 
   // stage +4: totals for rounding
@@ -451,7 +545,16 @@ module fbd_vector
     round_control_3.sat_crossed = signed'(dot_control_3_q.sat_lo) > signed'(dot_control_3_q.sat_hi);
   end
 
-  always_ff @(posedge clk) begin
+  logic total_4_clk;
+
+  fbd_clock_gate u_clock_gate_total_4 (
+      .clk(clk),
+      .enable(load_4),
+      .test_enable(1'b0),
+      .gated_clk(total_4_clk)
+  );
+
+  always_ff @(posedge total_4_clk) begin
     if (load_4) begin
       total_4_q <= total_3;
       round_control_4_q <= round_control_3;

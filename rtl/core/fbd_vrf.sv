@@ -25,6 +25,7 @@ module fbd_vrf
     logic                   register_write;
     logic [  VREG_BITS-1:0] register_wdata;
     logic [  VREG_BITS-1:0] register_q;
+    logic                   register_clk;
 
     always_comb begin
       for (int port = 0; port < WRITE_PORTS; port++) begin
@@ -43,7 +44,14 @@ module fbd_vrf
 
     assign register_write = |port_hit;
 
-    always_ff @(posedge clk) begin
+    fbd_clock_gate u_clock_gate_register (
+        .clk        (clk),
+        .enable     (register_write),
+        .test_enable(1'b0),
+        .gated_clk  (register_clk)
+    );
+
+    always_ff @(posedge register_clk) begin
       if (register_write) begin
         register_q <= register_wdata;
       end

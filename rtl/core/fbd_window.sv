@@ -31,6 +31,7 @@ module fbd_window
   localparam int WidthBits = 14;
   localparam int Slots = 2 * RowsPerWord;
   localparam int SlotBits = $clog2(Slots);
+  localparam int HoldEntries = 2;
 
   // Each advance reads the next word of every stored line ahead, so the rows
   // shift from registered data in slot ROWS_PER_WORD. At 16 lanes the read goes
@@ -101,10 +102,13 @@ module fbd_window
   logic     [    AddressBits-1:0] write_address;
   logic                           hold_capture;
   logic                           hold_entry_q;
-  logic     [      MacroBits-1:0] hold_q           [ Buffers] [2];
+  logic     [    HoldEntries-1:0] hold_load;
+  logic     [      MacroBits-1:0] hold_q           [ Buffers] [HoldEntries];
   logic     [LANES*LANE_BITS-1:0] hold_word        [ Buffers];
 
   // window rows
+  logic                           incoming_load;
+  logic                           incoming_clk;
   logic     [LANES*LANE_BITS-1:0] incoming_q;
   logic     [LANES*LANE_BITS-1:0] row_word         [WIN_ROWS];
   logic     [     BufferBits-1:0] row_buffer       [ Buffers];
@@ -265,11 +269,30 @@ module fbd_window
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (hold_capture) begin
-      for (int buffer = 0; buffer < Buffers; buffer++) begin
-        hold_q[buffer][hold_entry_q] <= buffer_rdata[buffer];
+  // one clock per hold entry
+  for (genvar entry = 0; entry < HoldEntries; entry++) begin : g_hold_entry
+    logic [Buffers-1:0][MacroBits-1:0] entry_q;
+    logic                              entry_clk;
+
+    assign hold_load[entry] = hold_capture && (hold_entry_q == 1'(entry));
+
+    fbd_clock_gate u_clock_gate_hold (
+        .clk        (clk),
+        .enable     (hold_load[entry]),
+        .test_enable(1'b0),
+        .gated_clk  (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      if (hold_load[entry]) begin
+        for (int buffer = 0; buffer < Buffers; buffer++) begin
+          entry_q[buffer] <= buffer_rdata[buffer];
+        end
       end
+    end
+
+    for (genvar buffer = 0; buffer < Buffers; buffer++) begin : g_buffer
+      assign hold_q[buffer][entry] = entry_q[buffer];
     end
   end
 
@@ -284,8 +307,17 @@ module fbd_window
   end
 
   // incoming word
-  always_ff @(posedge clk) begin
-    if (adv_accept && advance_new.access.write && !advance_new.access.flush) begin
+  assign incoming_load = adv_accept && advance_new.access.write && !advance_new.access.flush;
+
+  fbd_clock_gate u_clock_gate_incoming (
+      .clk        (clk),
+      .enable     (incoming_load),
+      .test_enable(1'b0),
+      .gated_clk  (incoming_clk)
+  );
+
+  always_ff @(posedge incoming_clk) begin
+    if (incoming_load) begin
       incoming_q <= vector_lsu_rdata_e;
     end
   end

@@ -18,10 +18,11 @@ module fbd_window_row
   localparam int Kept = LANES + HALO;
   localparam int Presented = LANES + 2 * HALO;
 
-  logic [LANE_BITS-1:0] cells_q   [Cells];
-  logic [LANE_BITS-1:0] cells_next[Cells];
-  logic [LANE_BITS-1:0] appended  [LANES];
-  logic [LANE_BITS-1:0] word_last;
+  logic [    Cells-1:0][LANE_BITS-1:0] cells_q;
+  logic [    Cells-1:0][LANE_BITS-1:0] cells_next;
+  logic [LANE_BITS-1:0]                appended   [LANES];
+  logic [LANE_BITS-1:0]                word_last;
+  logic                                cells_clk;
 
   // right border
   assign word_last = word[last_lane*LANE_BITS+:LANE_BITS];
@@ -55,7 +56,14 @@ module fbd_window_row
     end
   end
 
-  always_ff @(posedge clk) begin
+  fbd_clock_gate u_clock_gate_cells (
+      .clk        (clk),
+      .enable     (shift),
+      .test_enable(1'b0),
+      .gated_clk  (cells_clk)
+  );
+
+  always_ff @(posedge cells_clk) begin
     if (shift) begin
       cells_q <= cells_next;
     end

@@ -7,6 +7,7 @@ SOURCES := \
 	rtl/lint_waivers.vlt \
 	rtl/fbd_pkg.sv \
 	rtl/core/fbd_scalar_pkg.sv \
+	rtl/common/fbd_clock_gate.sv \
 	rtl/core/fbd_decode.sv \
 	rtl/core/fbd_scalar_alu.sv \
 	rtl/core/fbd_scalar_regfile.sv \

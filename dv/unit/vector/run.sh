@@ -6,6 +6,7 @@ output=$build_root/unit_vector
 unit=dv/unit/vector
 sources=(
   rtl/fbd_pkg.sv
+  rtl/common/fbd_clock_gate.sv
   rtl/core/fbd_vrf.sv
   rtl/core/fbd_dot_operands.sv
   rtl/core/fbd_valu.sv

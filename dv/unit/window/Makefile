@@ -8,6 +8,7 @@ CONFIGS := L16_R3_M2048 L16_R5_M8192 L16_R7_M4096 L32_R3_M8192 L32_R5_M4096 L32_
 
 SOURCES := \
 	rtl/fbd_pkg.sv \
+	rtl/common/fbd_clock_gate.sv \
 	rtl/common/fbd_ram_sp.sv \
 	rtl/core/fbd_window_row.sv \
 	rtl/core/fbd_window.sv \
