@@ -95,8 +95,8 @@ Ports
      - 1
      - OR of the enabled bits of ``IRQ_STATUS``, registered
 
-The DMA engine is not part of this release, so the AXI4 master is held idle: ``awvalid``, ``wvalid`` and
-``arvalid`` are low, and ``bready`` and ``rready`` are high.
+The AXI4 master belongs to the DMA engine, whose bursts, responses and resets are described in :doc:`dma`.
+Every burst uses ID 0, ``INCR`` and 16-byte beats, and no burst crosses a 4 KB boundary.
 
 Streams
 -------
@@ -114,9 +114,43 @@ Host slave
 The slave takes one write (address and data, in either order or together) and one read at a time, and answers
 each with ``OKAY`` or ``SLVERR``. ``wstrb`` is honoured on registers, and a register write with ``wstrb`` not all
 ones writes only the enabled bytes. A read and a write may be outstanding together, and the order in which they
-take effect is free. An access to an unmapped address returns ``SLVERR`` and has no effect, as does a write to a
-read-only register. Address bits [1:0] are ignored. A register or instruction memory access takes effect in the cycle
-before its response (``bvalid`` or ``rvalid``) rises, and a run or halt command reaches the core in the cycle ``bvalid`` rises.
+take effect is free. An access issued after the response of an earlier one has been received always takes effect
+after it. An access to an unmapped address returns ``SLVERR`` and has no effect, as does a write to a
+read-only register. Address bits [1:0] are ignored.
+
+An access starts in the cycle after the slave holds its address (and, for a write, its data), or later if the
+other access still occupies the slave. A register write is captured in its first cycle and written in its second,
+so that the registers see only flops on their write path, and a run or halt command reaches the core in the cycle
+``bvalid`` rises. A write to the gamma window or to ``GAMMA_ZERO`` passes through the shadow write register, which it
+shares with the DMA engine, before the gamma tables take it.
+
+.. list-table:: Host access timing, counted from the cycle of the last address or data handshake
+   :header-rows: 1
+
+   * - Access
+     - Takes effect
+     - Response rises after
+   * - register read
+     - in the cycle before ``rvalid`` rises
+     - 2 cycles
+   * - register write
+     - in the cycle before ``bvalid`` rises
+     - 3 cycles
+   * - gamma window or ``GAMMA_ZERO`` write
+     - taken by the gamma tables in the cycle before ``bvalid`` rises
+     - 3 cycles, plus any wait of the tables and at most one DMA shadow write
+   * - instruction memory write of word 0, 1 or 2
+     - staged in the cycle before ``bvalid`` rises
+     - 2 cycles
+   * - instruction memory write of word 3
+     - the memory is written in the cycle ``bvalid`` rises
+     - 2 cycles, plus at most one DMA write
+   * - instruction memory read
+     - the memory is read two cycles before ``rvalid`` rises
+     - 4 cycles, plus at most one DMA write
+   * - gamma window read
+     - none (returns 0)
+     - 2 cycles
 
 .. list-table:: Address map
    :header-rows: 1
@@ -152,7 +186,7 @@ with no effect. A read of word ``w`` of the synchronisation window through the t
 (``0x40000 + 4w``) performs test-and-set on it and returns the old word, and a read through the fetch-and-add
 alias (``0x41000 + 4w``) adds ``HOST_FAA_ADDEND`` and returns the old word. A write to either alias answers
 ``SLVERR`` with no effect. A data-memory access takes effect in its grant cycle, and its response rises ``L``
-cycles later than that of a register access, where ``L`` is its arbiter latency in :doc:`dmem` (3 for a write, 4
+cycles later than that of a register read, where ``L`` is its arbiter latency in :doc:`dmem` (3 for a write, 4
 for a read and 6 for an atomic when nothing competes, and at most the derived bound). Access is allowed while the
 core runs and while it is in its soft reset. The order of host and core accesses to one word is given in :doc:`dmem`.
 
@@ -164,7 +198,11 @@ Bundle ``n`` occupies bytes ``16n`` to ``16n + 15``, word 0 holding bundle bits 
 bundle from the three staged words and its own data, so software writes words 0 to 3 in order. ``wstrb`` is
 ignored in this window and every write writes its whole word. A read returns the word from the memory. Any access while the
 core is not halted, or during a core soft reset, returns ``SLVERR``, has no effect, and sets
-``ERROR_STATUS.IMEM_ACCESS``.
+``ERROR_STATUS.IMEM_ACCESS``. The check is made in the cycle the access is staged or sent to the port.
+
+The DMA engine writes the instruction memory through the same port. When a host access and a DMA write both wait
+for the port they take turns, so each waits at most one access of the other. The host's words 0 to 2 are staged
+without the port and never wait.
 
 Control registers
 -----------------
@@ -205,8 +243,8 @@ written, and ``W1S`` bits act once and read as 0. The column Core says whether `
      - RO
      - no
      - 0x2
-     - [0] running, [1] halted, [2] core reset in progress, [3] DMA reset in progress (0 in this release),
-       [4] waiting in ``wfl`` or ``wff``, [5] ``CAUSE`` is not zero
+     - [0] running, [1] halted, [2] core reset in progress, [3] DMA reset in progress (``CTRL.DMA_RESET`` or
+       the drain), [4] waiting in ``wfl`` or ``wff``, [5] ``CAUSE`` is not zero
    * - 0x010
      - ``START_PC``
      - RW
@@ -317,6 +355,42 @@ written, and ``W1S`` bits act once and read as 0. The column Core says whether `
      - no
      - 0
      - [6:0] input FIFO beats, [12:8] output FIFO beats
+   * - 0x080
+     - ``DMA_SRC``
+     - RW
+     - no
+     - 0
+     - [31:0] source byte address
+   * - 0x084
+     - ``DMA_DST``
+     - RW
+     - no
+     - 0
+     - [31:0] destination byte address
+   * - 0x088
+     - ``DMA_LENGTH``
+     - RW
+     - no
+     - 0
+     - [20:0] bytes
+   * - 0x08c
+     - ``DMA_CTRL``
+     - RW, W1S
+     - no
+     - 0
+     - [0] ``START`` (W1S), [2:1] ``DIRECTION``
+   * - 0x090
+     - ``DMA_STATUS``
+     - RO
+     - no
+     - 0
+     - [0] ``BUSY``, [1] ``DONE``, [2] ``ERROR``, [3] ``ERROR_WRITE``, [5:4] ``KIND``
+   * - 0x094
+     - ``DMA_ERROR_ADDR``
+     - RO
+     - no
+     - 0
+     - [31:0] address of the failure
    * - 0x0f0
      - ``HOST_FAA_ADDEND``
      - RW
@@ -357,8 +431,19 @@ written, and ``W1S`` bits act once and read as 0. The column Core says whether `
 The gamma and chroma registers at 0x0c0 to 0x0e4 are listed in :doc:`pixel`. Coefficient set ``s`` runs from 0
 to 15. Words 5 to 7 of each set read as 0 and ignore writes, with ``OKAY``.
 ``LINE_CYCLES`` counts modulo 2\ :sup:`32`, and ``STREAM_STATUS[12:8]`` does not count the beat held in the output
-register. The DMA
-registers (0x080 to 0x094) are reserved for the DMA engine, which is not part of this release, and are unmapped.
+register.
+
+The DMA channel registers are described with the transfers they start in :doc:`dma`. The channel registers read
+back every bit written, including bits [3:0] of the addresses and the length, which the engine ignores. A write
+of ``DMA_CTRL`` with ``START`` set is ignored as a whole (``DIRECTION`` keeps its value) while ``BUSY`` is set,
+while ``CTRL.DMA_RESET`` is 1 and while a drain runs, and it still answers ``OKAY``. Otherwise the engine receives
+the start in the cycle ``bvalid`` rises, with ``DMA_SRC``, ``DMA_DST``, ``DMA_LENGTH`` and the new ``DIRECTION``.
+From that cycle ``BUSY`` reads 1 and ``DONE``, ``ERROR``, ``ERROR_WRITE``, ``KIND`` and ``DMA_ERROR_ADDR`` read 0.
+``BUSY`` stays 1 up to and including the cycle the engine reports the end, and ``DONE`` or ``ERROR`` with the
+other fields are set in the next cycle. ``KIND``, ``ERROR_WRITE`` and ``DMA_ERROR_ADDR`` change only when a
+transfer ends with an error. For its start check the engine sees the core as halted when ``STATUS.HALTED`` is 1,
+the core is not in its soft reset and no run command is being sent, which is the condition under which the
+instruction memory window is open.
 
 Meeting requests
 ----------------
@@ -368,9 +453,9 @@ Meeting requests
 
    * - Requests that meet
      - Outcome
-   * - host and core write one register in one cycle
+   * - a host write takes effect in the cycle the core writes the same register
      - the core's value is kept
-   * - host writes ``IRQ_STATUS`` (W1C) in the cycle a bit is set by an event
+   * - host writes ``IRQ_STATUS`` or ``ERROR_STATUS`` (W1C) in the cycle a bit is set by an event
      - the bit is set
    * - host writes ``CTRL.RUN`` while the core runs or is in reset
      - ignored
@@ -388,6 +473,14 @@ Meeting requests
      - ``CYCLE_HI`` is the value latched by the last ``CYCLE_LO`` read
    * - host access to instruction memory while the core is not halted
      - ``SLVERR``, no effect, ``ERROR_STATUS.IMEM_ACCESS`` set
+   * - host writes ``CTRL.RUN`` while a DMA transfer into instruction memory is busy
+     - ignored, the core stays halted
+   * - host writes ``DMA_CTRL.START`` while ``BUSY``, ``CTRL.DMA_RESET`` or the drain
+     - the whole write is ignored, ``OKAY``
+   * - host and DMA both wait for the instruction memory port
+     - they take turns, the host first after a DMA write and the DMA first after a host access
+   * - host and DMA both wait for the shadow write register
+     - they take turns in the same way
 
 Resets
 ------
@@ -399,8 +492,13 @@ register. While it is held, ``s_axis_tready`` is low, the core is halted and a r
 released, ``STATUS.CORE_RESET`` stays 1 and a run command is ignored until the data memory holds no request and
 no table entry of the load-store port, so that the first access after the reset meets its bound. The core leaves
 its reset two cycles after the later of the cycle in which ``bvalid`` of the clearing write rises and the cycle
-after the data memory reports the load-store port idle, and it accepts a run command in the next cycle. The DMA soft reset bit is stored but has no
-other effect in this release. When the DMA engine is built, its soft reset starts a drain run by counters that
-only ``rst_n`` resets: no new AR or AW is issued, ``rready`` and ``bready`` stay high and the data is discarded,
-every AR, AW and W already offered stays unchanged until its handshake, and the remaining W beats of every
-accepted AW follow with ``wstrb`` zero from the next beat on and ``wlast`` in place.
+after the data memory reports the load-store port idle, and it accepts a run command in the next cycle.
+
+The DMA soft reset (``CTRL.DMA_RESET`` held at 1) starts a drain run by counters that only ``rst_n`` resets. No new
+AR or AW is issued, ``rready`` and ``bready`` stay high and the data is discarded, every AR, AW and W already
+offered stays unchanged until its handshake, and the remaining W beats of every accepted AW follow with ``wstrb``
+zero from the next beat on and ``wlast`` in place. The engine sends no new write to the instruction memory, the
+data memory or the shadow bank, and one already offered to the host is still taken. ``STATUS.DMA_RESET`` reads 1
+while the bit is set and until the drain has finished, and ``START`` is ignored over the same time. The transfer in
+progress ends with neither ``DONE`` nor ``ERROR`` set and without an interrupt, and ``BUSY`` falls when the drain has
+finished. The channel registers and the host keep their state.

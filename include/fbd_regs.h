@@ -38,6 +38,12 @@
 #define FBD_MOD_BASE 0x050u
 #define FBD_MOD_SIZE 0x054u
 #define FBD_STREAM_STATUS 0x058u
+#define FBD_DMA_SRC 0x080u
+#define FBD_DMA_DST 0x084u
+#define FBD_DMA_LENGTH 0x088u
+#define FBD_DMA_CTRL 0x08cu
+#define FBD_DMA_STATUS 0x090u
+#define FBD_DMA_ERROR_ADDR 0x094u
 #define FBD_GAMMA_CTRL 0x0c0u
 #define FBD_GAMMA_STATUS 0x0c4u
 #define FBD_GAMMA_ZERO(table) (0x0c8u + (table) * 4u)
@@ -108,6 +114,26 @@
 #define FBD_COEF_PAIR(low, high) (((uint32_t)(low) & 0xfffu) | (((uint32_t)(high) & 0xfffu) << 16))
 #define FBD_COEF_LAST(c4, shift) (((uint32_t)(c4) & 0xfffu) | (((uint32_t)(shift) & 0x1fu) << 16))
 #define FBD_COEF_BOUNDS(lo, hi) (((uint32_t)(lo) & 0xffffu) | (((uint32_t)(hi) & 0xffffu) << 16))
+
+/* DMA_CTRL fields; DMA_SRC, DMA_DST and DMA_LENGTH ignore bits [3:0] */
+#define FBD_DMA_START (1u << 0)
+#define FBD_DMA_DIRECTION(d) (((uint32_t)(d) & 3u) << 1)
+#define FBD_DMA_TO_IMEM 0u
+#define FBD_DMA_TO_DMEM 1u
+#define FBD_DMA_TO_GAMMA 2u
+#define FBD_DMA_FROM_DMEM 3u
+#define FBD_DMA_LENGTH_MASK 0x1fffffu
+
+/* DMA_STATUS fields */
+#define FBD_DMA_BUSY (1u << 0)
+#define FBD_DMA_DONE (1u << 1)
+#define FBD_DMA_ERROR (1u << 2)
+#define FBD_DMA_ERROR_WRITE (1u << 3)
+#define FBD_DMA_KIND(v) (((v) >> 4) & 3u)
+#define FBD_DMA_KIND_NONE 0u
+#define FBD_DMA_KIND_RESPONSE 1u
+#define FBD_DMA_KIND_HALT 2u
+#define FBD_DMA_KIND_RANGE 3u
 
 /* GAMMA_CTRL and GAMMA_STATUS bits */
 #define FBD_GAMMA_ARM (1u << 0)

@@ -90,7 +90,25 @@ module fbd_host
     output mem_req_t host_dmem_req,
     input  logic     dmem_host_req_ready,
     input  logic     dmem_host_rsp_valid,
-    input  mem_rsp_t dmem_host_rsp
+    input  mem_rsp_t dmem_host_rsp,
+
+    output logic         host_dma_start,
+    output dma_command_t host_dma_command,
+    output logic         host_dma_core_halted,
+    input  logic         dma_host_busy,
+    input  logic         dma_host_draining,
+    input  logic         dma_host_finish,
+    input  dma_result_t  dma_host_result,
+
+    input  logic                   dma_host_imem_write,
+    input  logic [    PC_BITS-1:0] dma_host_imem_address,
+    input  logic [BUNDLE_BITS-1:0] dma_host_imem_wdata,
+    output logic                   host_dma_imem_ready,
+
+    input  logic        dma_host_gamma_write,
+    input  logic [ 8:0] dma_host_gamma_address,
+    input  logic [31:0] dma_host_gamma_wdata,
+    output logic        host_dma_gamma_ready
 );
 
   logic                        slave_host_access_valid;
@@ -109,6 +127,7 @@ module fbd_host
   logic                        gamma_window_write;
   logic                        regs_gamma_zero_write;
   logic [                 1:0] regs_gamma_zero_table;
+  logic                        regs_slave_done;
   logic                        regs_slave_error;
   logic [  AXIL_DATA_BITS-1:0] regs_slave_rdata;
   logic                        imem_slave_done;
@@ -121,6 +140,17 @@ module fbd_host
   logic                        dmem_slave_error;
   logic [  AXIL_DATA_BITS-1:0] dmem_slave_rdata;
   logic                        unused_prot;
+
+  logic                        gamma_valid_q;
+  logic                        gamma_from_host_q;
+  logic                        gamma_dma_first_q;
+  logic [                 9:0] gamma_address_q;
+  logic [                31:0] gamma_wdata_q;
+  logic                        gamma_stage_free;
+  logic                        host_gamma_request;
+  logic                        host_gamma_grant;
+  logic                        dma_gamma_grant;
+  logic                        host_gamma_done;
 
   // protection bits carry no meaning here
   assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
@@ -168,11 +198,11 @@ module fbd_host
   // a shadow write holds the slave until the table unit takes it
   always_comb begin
     if (control_page) begin
-      host_slave_access_done  = !regs_gamma_zero_write || pixel_host_gamma_ready;
+      host_slave_access_done  = regs_gamma_zero_write ? host_gamma_done : regs_slave_done;
       host_slave_access_error = regs_slave_error;
       host_slave_access_rdata = regs_slave_rdata;
     end else if (gamma_window) begin
-      host_slave_access_done  = !slave_host_access_write || pixel_host_gamma_ready;
+      host_slave_access_done  = !slave_host_access_write || host_gamma_done;
       host_slave_access_error = 1'b0;
       host_slave_access_rdata = '0;
     end else if (imem_window) begin
@@ -190,12 +220,52 @@ module fbd_host
     end
   end
 
-  // gamma shadow bank, window rows and zero values share the write port
+  // Shadow writes of the host (window rows and zero values) and of the DMA pass
+  // through one register before the table unit, because its address and data
+  // fan out to every table macro. The two alternate when both wait.
   assign gamma_window_write = slave_host_access_valid && slave_host_access_write && gamma_window;
-  assign host_pixel_gamma_write = gamma_window_write || regs_gamma_zero_write;
-  assign host_pixel_gamma_address = gamma_window_write ? {1'b0, slave_host_access_address[10:2]} :
-      {1'b1, 7'd0, regs_gamma_zero_table};
-  assign host_pixel_gamma_wdata = slave_host_access_wdata;
+  assign host_gamma_request = (gamma_window_write || regs_gamma_zero_write) &&
+      !(gamma_valid_q && gamma_from_host_q);
+  assign gamma_stage_free = !gamma_valid_q || pixel_host_gamma_ready;
+  assign host_gamma_grant = gamma_stage_free && host_gamma_request &&
+      (!dma_host_gamma_write || !gamma_dma_first_q);
+  assign dma_gamma_grant = gamma_stage_free && dma_host_gamma_write &&
+      (!host_gamma_request || gamma_dma_first_q);
+  assign host_gamma_done = gamma_valid_q && gamma_from_host_q && pixel_host_gamma_ready;
+  assign host_dma_gamma_ready = dma_gamma_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gamma_valid_q     <= 1'b0;
+      gamma_from_host_q <= 1'b0;
+      gamma_dma_first_q <= 1'b0;
+    end else begin
+      if (gamma_stage_free) begin
+        gamma_valid_q     <= host_gamma_grant || dma_gamma_grant;
+        gamma_from_host_q <= host_gamma_grant;
+      end
+      if (host_gamma_grant) begin
+        gamma_dma_first_q <= 1'b1;
+      end else if (dma_gamma_grant) begin
+        gamma_dma_first_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_gamma_grant) begin
+      gamma_address_q <= gamma_window_write ? {1'b0, slave_host_access_address[10:2]} :
+          {1'b1, 7'd0, regs_gamma_zero_table};
+      gamma_wdata_q <= slave_host_access_wdata;
+    end else if (dma_gamma_grant) begin
+      gamma_address_q <= {1'b0, dma_host_gamma_address};
+      gamma_wdata_q   <= dma_host_gamma_wdata;
+    end
+  end
+
+  assign host_pixel_gamma_write   = gamma_valid_q;
+  assign host_pixel_gamma_address = gamma_address_q;
+  assign host_pixel_gamma_wdata   = gamma_wdata_q;
 
   fbd_host_regs #(
       .LANES   (LANES),
@@ -210,6 +280,7 @@ module fbd_host
       .slave_regs_offset           (slave_host_access_address[11:0]),
       .slave_regs_wdata            (slave_host_access_wdata),
       .slave_regs_strobe           (slave_host_access_strobe),
+      .regs_slave_done             (regs_slave_done),
       .regs_slave_error            (regs_slave_error),
       .regs_slave_rdata            (regs_slave_rdata),
       .imem_regs_access_error      (imem_regs_access_error),
@@ -257,7 +328,14 @@ module fbd_host
       .stream_in_host_line_short   (stream_in_host_line_short),
       .stream_in_host_line_long    (stream_in_host_line_long),
       .stream_in_host_fifo_count   (stream_in_host_fifo_count),
-      .stream_out_host_fifo_count  (stream_out_host_fifo_count)
+      .stream_out_host_fifo_count  (stream_out_host_fifo_count),
+      .host_dma_start              (host_dma_start),
+      .host_dma_command            (host_dma_command),
+      .host_dma_core_halted        (host_dma_core_halted),
+      .dma_host_busy               (dma_host_busy),
+      .dma_host_draining           (dma_host_draining),
+      .dma_host_finish             (dma_host_finish),
+      .dma_host_result             (dma_host_result)
   );
 
   fbd_host_imem u_imem (
@@ -277,7 +355,11 @@ module fbd_host
       .host_fetch_imem_address(host_fetch_imem_address),
       .host_fetch_imem_wdata  (host_fetch_imem_wdata),
       .fetch_host_imem_rvalid (fetch_host_imem_rvalid),
-      .fetch_host_imem_rdata  (fetch_host_imem_rdata)
+      .fetch_host_imem_rdata  (fetch_host_imem_rdata),
+      .dma_host_imem_write    (dma_host_imem_write),
+      .dma_host_imem_address  (dma_host_imem_address),
+      .dma_host_imem_wdata    (dma_host_imem_wdata),
+      .host_dma_imem_ready    (host_dma_imem_ready)
   );
 
   fbd_host_dmem u_dmem (

@@ -19,7 +19,12 @@ module fbd_host_imem
     output logic [    PC_BITS-1:0] host_fetch_imem_address,
     output logic [BUNDLE_BITS-1:0] host_fetch_imem_wdata,
     input  logic                   fetch_host_imem_rvalid,
-    input  logic [BUNDLE_BITS-1:0] fetch_host_imem_rdata
+    input  logic [BUNDLE_BITS-1:0] fetch_host_imem_rdata,
+
+    input  logic                   dma_host_imem_write,
+    input  logic [    PC_BITS-1:0] dma_host_imem_address,
+    input  logic [BUNDLE_BITS-1:0] dma_host_imem_wdata,
+    output logic                   host_dma_imem_ready
 );
 
   localparam int unsigned Words = BUNDLE_BITS / AXIL_DATA_BITS;
@@ -31,6 +36,10 @@ module fbd_host_imem
   logic                      start;
   logic                      refuse;
   logic                      stage;
+  logic                      port_request;
+  logic                      host_grant;
+  logic                      dma_grant;
+  logic                      dma_first_q;
   logic                      commit;
   logic                      read_launch;
   logic                      read_wait_q;
@@ -43,12 +52,28 @@ module fbd_host_imem
   assign word = slave_imem_word_address[1:0];
   assign bundle = slave_imem_word_address[PC_BITS+1:2];
 
-  // the halted check is made once, when the access starts
+  // the halted check is made in the cycle the access gets the port, or is staged
   assign start = slave_imem_valid && !read_wait_q;
   assign refuse = start && !regs_imem_allowed;
   assign stage = start && regs_imem_allowed && slave_imem_write && (word != 2'd3);
-  assign commit = start && regs_imem_allowed && slave_imem_write && (word == 2'd3);
-  assign read_launch = start && regs_imem_allowed && !slave_imem_write;
+  assign port_request = start && regs_imem_allowed && (!slave_imem_write || word == 2'd3);
+
+  // host and dma take turns on the port when both wait
+  assign host_grant = port_request && (!dma_host_imem_write || !dma_first_q);
+  assign dma_grant = dma_host_imem_write && (!port_request || dma_first_q);
+  assign commit = host_grant && slave_imem_write;
+  assign read_launch = host_grant && !slave_imem_write;
+  assign host_dma_imem_ready = dma_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_first_q <= 1'b0;
+    end else if (host_grant) begin
+      dma_first_q <= 1'b1;
+    end else if (dma_grant) begin
+      dma_first_q <= 1'b0;
+    end
+  end
 
   assign imem_slave_done = refuse || stage || commit || (read_wait_q && fetch_host_imem_rvalid);
   assign imem_slave_error = refuse;
@@ -86,20 +111,24 @@ module fbd_host_imem
       port_valid_q <= 1'b0;
       port_write_q <= 1'b0;
     end else begin
-      port_valid_q <= commit || read_launch;
-      port_write_q <= commit;
+      port_valid_q <= host_grant || dma_grant;
+      port_write_q <= commit || dma_grant;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (commit || read_launch) begin
+    if (host_grant) begin
       port_address_q <= bundle;
+    end else if (dma_grant) begin
+      port_address_q <= dma_host_imem_address;
     end
   end
 
   always_ff @(posedge clk) begin
     if (commit) begin
       port_wdata_q <= {slave_imem_wdata, staged_q[2], staged_q[1], staged_q[0]};
+    end else if (dma_grant) begin
+      port_wdata_q <= dma_host_imem_wdata;
     end
   end
 

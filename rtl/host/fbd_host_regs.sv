@@ -14,6 +14,7 @@ module fbd_host_regs
     input  logic [                11:0] slave_regs_offset,
     input  logic [  AXIL_DATA_BITS-1:0] slave_regs_wdata,
     input  logic [AXIL_DATA_BITS/8-1:0] slave_regs_strobe,
+    output logic                        regs_slave_done,
     output logic                        regs_slave_error,
     output logic [  AXIL_DATA_BITS-1:0] regs_slave_rdata,
 
@@ -66,7 +67,15 @@ module fbd_host_regs
     input logic                   stream_in_host_line_short,
     input logic                   stream_in_host_line_long,
     input logic   [          6:0] stream_in_host_fifo_count,
-    input logic   [          4:0] stream_out_host_fifo_count
+    input logic   [          4:0] stream_out_host_fifo_count,
+
+    output logic         host_dma_start,
+    output dma_command_t host_dma_command,
+    output logic         host_dma_core_halted,
+    input  logic         dma_host_busy,
+    input  logic         dma_host_draining,
+    input  logic         dma_host_finish,
+    input  dma_result_t  dma_host_result
 );
 
   localparam int unsigned CoefWords = 5;
@@ -82,6 +91,14 @@ module fbd_host_regs
     logic [AXIL_DATA_BITS-1:0] value;
   } register_read_t;
 
+  typedef struct packed {
+    dma_error_e kind;
+    logic error_write;
+    logic error;
+    logic done;
+    logic busy;
+  } dma_status_t;
+
   // everything a register read can return, passed to the read function as one argument
   typedef struct packed {
     logic ctrl_core_reset_q;
@@ -89,6 +106,7 @@ module fbd_host_regs
     logic scalar_host_running;
     logic scalar_host_halted;
     logic core_in_reset;
+    logic dma_in_reset;
     logic scalar_host_waiting;
     cause_e cause_q;
     logic [PC_BITS-1:0] start_pc_q;
@@ -108,6 +126,12 @@ module fbd_host_regs
     logic [15:0] out_width_q;
     logic [16:0] mod_base_q;
     logic [17:0] mod_size_q;
+    logic [AXI_ADDR_BITS-1:0] dma_source_q;
+    logic [AXI_ADDR_BITS-1:0] dma_destination_q;
+    logic [DMA_LENGTH_BITS-1:0] dma_length_q;
+    dma_direction_e dma_direction_q;
+    dma_status_t dma_status;
+    logic [AXI_ADDR_BITS-1:0] dma_error_address_q;
     logic gamma_armed;
     logic gamma_bank;
     logic [31:0] chroma_down_q;
@@ -119,52 +143,87 @@ module fbd_host_regs
   } register_state_t;
 
   // register state
-  logic                                ctrl_core_reset_q;
-  logic                                ctrl_dma_reset_q;
-  logic           [       PC_BITS-1:0] start_pc_q;
-  cause_e                              cause_q;
-  logic           [       PC_BITS-1:0] error_pc_q;
-  logic           [              31:0] cycle_low_q;
-  logic           [              31:0] cycle_high_q;
-  logic           [              31:0] cycle_high_latch_q;
-  logic                                line_active_q;
-  logic           [              31:0] line_counter_q;
-  logic           [              31:0] line_cycles_q;
-  logic           [      IRQ_BITS-1:0] irq_status_q;
-  logic           [      IRQ_BITS-1:0] irq_enable_q;
-  logic           [    ERROR_BITS-1:0] error_status_q;
-  logic           [              31:0] scratch_q;
-  logic           [               2:0] in_format_q;
-  logic           [              13:0] line_width_q;
-  logic           [               6:0] wfl_threshold_q;
-  logic           [              15:0] out_width_q;
-  logic           [              16:0] mod_base_q;
-  logic           [              17:0] mod_size_q;
-  logic           [              31:0] chroma_down_q;
-  logic           [              19:0] chroma_up_q;
-  logic           [              31:0] faa_addend_q;
-  coef_set_t                           coef_q             [COEF_SETS];
-  logic                                run_q;
-  logic                                halt_q;
-  logic                                irq_q;
+  logic                                  ctrl_core_reset_q;
+  logic                                  ctrl_dma_reset_q;
+  logic           [         PC_BITS-1:0] start_pc_q;
+  cause_e                                cause_q;
+  logic           [         PC_BITS-1:0] error_pc_q;
+  logic           [                31:0] cycle_low_q;
+  logic           [                31:0] cycle_high_q;
+  logic           [                31:0] cycle_high_latch_q;
+  logic                                  line_active_q;
+  logic           [                31:0] line_counter_q;
+  logic           [                31:0] line_cycles_q;
+  logic           [        IRQ_BITS-1:0] irq_status_q;
+  logic           [        IRQ_BITS-1:0] irq_enable_q;
+  logic           [      ERROR_BITS-1:0] error_status_q;
+  logic           [                31:0] scratch_q;
+  logic           [                 2:0] in_format_q;
+  logic           [                13:0] line_width_q;
+  logic           [                 6:0] wfl_threshold_q;
+  logic           [                15:0] out_width_q;
+  logic           [                16:0] mod_base_q;
+  logic           [                17:0] mod_size_q;
+  logic           [                31:0] chroma_down_q;
+  logic           [                19:0] chroma_up_q;
+  logic           [                31:0] faa_addend_q;
+  coef_set_t                             coef_q              [COEF_SETS];
+  logic                                  run_q;
+  logic                                  halt_q;
+  logic                                  irq_q;
+
+  // dma channel state
+  logic           [   AXI_ADDR_BITS-1:0] dma_source_q;
+  logic           [   AXI_ADDR_BITS-1:0] dma_destination_q;
+  logic           [ DMA_LENGTH_BITS-1:0] dma_length_q;
+  dma_direction_e                        dma_direction_q;
+  logic                                  dma_start_q;
+  logic                                  dma_to_imem_q;
+  logic                                  dma_done_q;
+  logic                                  dma_error_q;
+  logic                                  dma_error_write_q;
+  dma_error_e                            dma_kind_q;
+  logic           [   AXI_ADDR_BITS-1:0] dma_error_address_q;
+
+  // register write stage
+  logic                                  write_apply_q;
+  logic                                  write_enable_q;
+  logic           [                11:2] write_word_q;
+  logic           [  AXIL_DATA_BITS-1:0] write_data_q;
+  logic           [AXIL_DATA_BITS/8-1:0] write_strobe_q;
 
   // access decode
-  register_read_t                      host_access;
-  register_read_t                      core_access;
-  logic                                host_write;
-  logic                                host_read;
-  logic           [              11:0] host_word;
-  logic           [              11:0] core_word;
-  logic           [AXIL_DATA_BITS-1:0] byte_mask;
-  logic           [AXIL_DATA_BITS-1:0] host_merged;
-  logic           [AXIL_DATA_BITS-1:0] host_ones;
-  logic                                core_in_reset;
-  logic                                run_request;
-  logic                                halt_request;
-  logic                                run_fire;
-  logic           [      IRQ_BITS-1:0] irq_events;
-  logic           [    ERROR_BITS-1:0] error_events;
-  logic                                unused_bits;
+  register_read_t                        host_access;
+  register_read_t                        core_access;
+  logic                                  zero_offset;
+  logic                                  write_capture;
+  logic                                  host_write;
+  logic                                  host_read;
+  logic           [                11:0] host_word;
+  logic           [                11:0] core_word;
+  logic           [  AXIL_DATA_BITS-1:0] byte_mask;
+  logic           [  AXIL_DATA_BITS-1:0] host_ones;
+  logic           [  AXIL_DATA_BITS-1:0] ctrl_merged;
+  logic           [                 1:0] dma_direction_next;
+  logic                                  core_in_reset;
+  logic                                  run_request;
+  logic                                  halt_request;
+  logic                                  run_fire;
+  logic                                  dma_busy;
+  logic                                  dma_imem_busy;
+  logic                                  dma_start_request;
+  logic                                  dma_start_fire;
+  logic                                  dma_ctrl_write;
+  logic                                  dma_failed;
+  logic           [        IRQ_BITS-1:0] irq_events;
+  logic           [      ERROR_BITS-1:0] error_events;
+  logic                                  unused_bits;
+
+  function automatic logic [AXIL_DATA_BITS-1:0] merge_bytes(
+      input logic [AXIL_DATA_BITS-1:0] current, input logic [AXIL_DATA_BITS-1:0] data,
+      input logic [AXIL_DATA_BITS-1:0] mask);
+    return (current & ~mask) | (data & mask);
+  endfunction
 
   function automatic logic [AXIL_DATA_BITS-1:0] coef_word(input coef_set_t set,
                                                           input logic [2:0] word);
@@ -230,6 +289,7 @@ module fbd_host_regs
           result.value[STATUS_RUNNING] = state.scalar_host_running;
           result.value[STATUS_HALTED] = state.scalar_host_halted;
           result.value[STATUS_CORE_RESET] = state.core_in_reset;
+          result.value[STATUS_DMA_RESET] = state.dma_in_reset;
           result.value[STATUS_WAITING] = state.scalar_host_waiting;
           result.value[STATUS_ERROR] = state.cause_q != CAUSE_NONE;
         end
@@ -283,6 +343,24 @@ module fbd_host_regs
           result.writable = 1'b1;
           result.value = 32'(state.mod_size_q);
         end
+        CSR_DMA_SRC: begin
+          result.writable = 1'b1;
+          result.value = state.dma_source_q;
+        end
+        CSR_DMA_DST: begin
+          result.writable = 1'b1;
+          result.value = state.dma_destination_q;
+        end
+        CSR_DMA_LENGTH: begin
+          result.writable = 1'b1;
+          result.value = 32'(state.dma_length_q);
+        end
+        CSR_DMA_CTRL: begin
+          result.writable = 1'b1;
+          result.value[DMA_CTRL_DIRECTION_LSB+:2] = state.dma_direction_q;
+        end
+        CSR_DMA_STATUS: result.value = 32'(state.dma_status);
+        CSR_DMA_ERROR_ADDR: result.value = state.dma_error_address_q;
         CSR_GAMMA_CTRL: begin
           result.writable = 1'b1;
           result.value[0] = state.gamma_armed;
@@ -314,12 +392,6 @@ module fbd_host_regs
 
   assign core_in_reset = !core_rst_n || ctrl_core_reset_q;
 
-  always_comb begin
-    for (int index = 0; index < AXIL_DATA_BITS / 8; index++) begin
-      byte_mask[index*8+:8] = {8{slave_regs_strobe[index]}};
-    end
-  end
-
   register_state_t read_state;
 
   assign read_state.ctrl_core_reset_q = ctrl_core_reset_q;
@@ -327,6 +399,7 @@ module fbd_host_regs
   assign read_state.scalar_host_running = scalar_host_running;
   assign read_state.scalar_host_halted = scalar_host_halted;
   assign read_state.core_in_reset = core_in_reset;
+  assign read_state.dma_in_reset = ctrl_dma_reset_q || dma_host_draining;
   assign read_state.scalar_host_waiting = scalar_host_waiting;
   assign read_state.cause_q = cause_q;
   assign read_state.start_pc_q = start_pc_q;
@@ -346,6 +419,16 @@ module fbd_host_regs
   assign read_state.out_width_q = out_width_q;
   assign read_state.mod_base_q = mod_base_q;
   assign read_state.mod_size_q = mod_size_q;
+  assign read_state.dma_source_q = dma_source_q;
+  assign read_state.dma_destination_q = dma_destination_q;
+  assign read_state.dma_length_q = dma_length_q;
+  assign read_state.dma_direction_q = dma_direction_q;
+  assign read_state.dma_status.error_write = dma_error_write_q;
+  assign read_state.dma_status.kind = dma_kind_q;
+  assign read_state.dma_status.error = dma_error_q;
+  assign read_state.dma_status.done = dma_done_q;
+  assign read_state.dma_status.busy = dma_busy;
+  assign read_state.dma_error_address_q = dma_error_address_q;
   assign read_state.gamma_armed = pixel_host_gamma_armed;
   assign read_state.gamma_bank = pixel_host_gamma_bank;
   assign read_state.chroma_down_q = chroma_down_q;
@@ -366,27 +449,63 @@ module fbd_host_regs
   assign regs_slave_rdata = host_access.value;
   assign host_scalar_csr_rdata = core_access.value;
 
-  assign host_write = slave_regs_valid && slave_regs_write && host_access.mapped &&
-      host_access.writable;
+  // zero values go straight to the shadow write stage and ignore the strobes
+  assign zero_offset = {slave_regs_offset[11:2], 2'b00} inside {CSR_GAMMA_ZERO0, GammaZero1,
+      GammaZero2, GammaZero3};
+  assign regs_gamma_zero_write = slave_regs_valid && slave_regs_write && zero_offset;
+  assign regs_gamma_zero_table = 2'(slave_regs_offset[4:2] - 3'(CSR_GAMMA_ZERO0[4:2]));
+
+  // Every other write is captured here and applied in the next cycle, in which the
+  // slave also answers it. The registers then see only flops on their write path.
+  assign write_capture = slave_regs_valid && slave_regs_write && !zero_offset && !write_apply_q;
+  assign regs_slave_done = !slave_regs_write || write_apply_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_apply_q  <= 1'b0;
+      write_enable_q <= 1'b0;
+    end else begin
+      write_apply_q  <= write_capture;
+      write_enable_q <= write_capture && host_access.mapped && host_access.writable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_capture) begin
+      write_word_q   <= slave_regs_offset[11:2];
+      write_data_q   <= slave_regs_wdata;
+      write_strobe_q <= slave_regs_strobe;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < AXIL_DATA_BITS / 8; index++) begin
+      byte_mask[index*8+:8] = {8{write_strobe_q[index]}};
+    end
+  end
+
+  assign host_write = write_enable_q;
   assign host_read = slave_regs_valid && !slave_regs_write;
-  assign host_word = {slave_regs_offset[11:2], 2'b00};
+  assign host_word = {write_word_q, 2'b00};
   assign core_word = {scalar_host_csr_waddr[11:2], 2'b00};
-  assign host_ones = slave_regs_wdata & byte_mask;
-  assign host_merged = (host_access.value & ~byte_mask) | host_ones;
+  assign host_ones = write_data_q & byte_mask;
 
   // run, halt and the soft resets
+  assign ctrl_merged = merge_bytes(
+      32'({ctrl_dma_reset_q, ctrl_core_reset_q}) << CTRL_CORE_RESET, write_data_q, byte_mask
+  );
   assign run_request = host_write && host_word == CSR_CTRL && host_ones[CTRL_RUN];
   assign halt_request = host_write && host_word == CSR_CTRL && host_ones[CTRL_HALT];
   assign run_fire = run_request && !halt_request && scalar_host_halted && core_rst_n &&
-      !ctrl_core_reset_q && !host_merged[CTRL_CORE_RESET];
+      !ctrl_core_reset_q && !ctrl_merged[CTRL_CORE_RESET] && !dma_imem_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_core_reset_q <= 1'b0;
       ctrl_dma_reset_q  <= 1'b0;
     end else if (host_write && host_word == CSR_CTRL) begin
-      ctrl_core_reset_q <= host_merged[CTRL_CORE_RESET];
-      ctrl_dma_reset_q  <= host_merged[CTRL_DMA_RESET];
+      ctrl_core_reset_q <= ctrl_merged[CTRL_CORE_RESET];
+      ctrl_dma_reset_q  <= ctrl_merged[CTRL_DMA_RESET];
     end
   end
 
@@ -408,7 +527,7 @@ module fbd_host_regs
     if (!rst_n) begin
       start_pc_q <= '0;
     end else if (host_write && host_word == CSR_START_PC) begin
-      start_pc_q <= host_merged[PC_BITS-1:0];
+      start_pc_q <= PC_BITS'(merge_bytes(32'(start_pc_q), write_data_q, byte_mask));
     end
   end
 
@@ -446,7 +565,7 @@ module fbd_host_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_high_latch_q <= '0;
-    end else if (host_read && host_word == CSR_CYCLE_LO) begin
+    end else if (host_read && {slave_regs_offset[11:2], 2'b00} == CSR_CYCLE_LO) begin
       cycle_high_latch_q <= cycle_high_q;
     end
   end
@@ -472,6 +591,86 @@ module fbd_host_regs
     end
   end
 
+  // dma channel
+  // BUSY also covers the start pulse and the finish cycle, so that it reads 1
+  // until DONE or ERROR is set, whenever the engine drops its own flag.
+  assign dma_busy = dma_start_q || dma_host_busy || dma_host_finish;
+  assign dma_imem_busy = dma_to_imem_q && (dma_start_q || dma_host_busy);
+  assign dma_failed = dma_host_result.kind != DMA_ERROR_NONE;
+  assign dma_direction_next = 2'(merge_bytes(
+      32'(dma_direction_q) << DMA_CTRL_DIRECTION_LSB, write_data_q, byte_mask
+  ) >> DMA_CTRL_DIRECTION_LSB);
+  assign dma_start_request = host_write && host_word == CSR_DMA_CTRL && host_ones[DMA_CTRL_START];
+  assign dma_start_fire = dma_start_request && !dma_busy && !ctrl_dma_reset_q && !dma_host_draining;
+  assign dma_ctrl_write = host_write && host_word == CSR_DMA_CTRL &&
+      (!dma_start_request || dma_start_fire);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_source_q <= '0;
+      dma_destination_q <= '0;
+      dma_length_q <= '0;
+      dma_direction_q <= DMA_TO_IMEM;
+    end else begin
+      if (host_write && host_word == CSR_DMA_SRC) begin
+        dma_source_q <= merge_bytes(dma_source_q, write_data_q, byte_mask);
+      end
+      if (host_write && host_word == CSR_DMA_DST) begin
+        dma_destination_q <= merge_bytes(dma_destination_q, write_data_q, byte_mask);
+      end
+      if (host_write && host_word == CSR_DMA_LENGTH) begin
+        dma_length_q <= DMA_LENGTH_BITS'(merge_bytes(32'(dma_length_q), write_data_q, byte_mask));
+      end
+      if (dma_ctrl_write) begin
+        dma_direction_q <= dma_direction_e'(dma_direction_next);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_start_q   <= 1'b0;
+      dma_to_imem_q <= 1'b0;
+    end else begin
+      dma_start_q <= dma_start_fire;
+      if (dma_start_fire) begin
+        dma_to_imem_q <= dma_direction_next == DMA_TO_IMEM;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_done_q <= 1'b0;
+      dma_error_q <= 1'b0;
+      dma_error_write_q <= 1'b0;
+      dma_kind_q <= DMA_ERROR_NONE;
+      dma_error_address_q <= '0;
+    end else if (dma_start_fire) begin
+      dma_done_q <= 1'b0;
+      dma_error_q <= 1'b0;
+      dma_error_write_q <= 1'b0;
+      dma_kind_q <= DMA_ERROR_NONE;
+      dma_error_address_q <= '0;
+    end else if (dma_host_finish) begin
+      dma_done_q  <= !dma_failed;
+      dma_error_q <= dma_failed;
+      if (dma_failed) begin
+        dma_error_write_q <= dma_host_result.error_write;
+        dma_kind_q <= dma_host_result.kind;
+        dma_error_address_q <= dma_host_result.error_address;
+      end
+    end
+  end
+
+  // the start pulse carries the registers as they stand after the START write
+  assign host_dma_start = dma_start_q;
+  assign host_dma_command.source = dma_source_q;
+  assign host_dma_command.destination = dma_destination_q;
+  assign host_dma_command.length = dma_length_q;
+  assign host_dma_command.direction = dma_direction_q;
+  assign host_dma_core_halted = regs_imem_allowed;
+
   // interrupt and error status, an event wins over a clear
   always_comb begin
     irq_events = '0;
@@ -479,6 +678,8 @@ module fbd_host_regs
     irq_events[IRQ_PROGRAM_ERROR] = scalar_host_error;
     irq_events[IRQ_STREAM_ERROR] = stream_in_host_line_short || stream_in_host_line_long;
     irq_events[IRQ_IMEM_ERROR] = imem_regs_access_error;
+    irq_events[IRQ_DMA_DONE] = dma_host_finish && !dma_failed;
+    irq_events[IRQ_DMA_ERROR] = dma_host_finish && dma_failed;
     irq_events[IRQ_LINE] = scalar_host_line_start;
     irq_events[IRQ_GAMMA_SWAP] = pixel_host_gamma_swap;
 
@@ -486,6 +687,8 @@ module fbd_host_regs
     error_events[ERROR_LINE_SHORT] = stream_in_host_line_short;
     error_events[ERROR_LINE_LONG] = stream_in_host_line_long;
     error_events[ERROR_IMEM_WRITE] = imem_regs_access_error;
+    error_events[ERROR_DMA_RESPONSE] = dma_host_finish &&
+        dma_host_result.kind == DMA_ERROR_RESPONSE;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -512,7 +715,7 @@ module fbd_host_regs
     if (!rst_n) begin
       irq_enable_q <= '0;
     end else if (host_write && host_word == CSR_IRQ_ENABLE) begin
-      irq_enable_q <= host_merged[IRQ_BITS-1:0];
+      irq_enable_q <= IRQ_BITS'(merge_bytes(32'(irq_enable_q), write_data_q, byte_mask));
     end
   end
 
@@ -531,10 +734,10 @@ module fbd_host_regs
       line_width_q <= 14'(MAX_LINE);
     end else begin
       if (host_write && host_word == CSR_IN_FORMAT) begin
-        in_format_q <= host_merged[2:0];
+        in_format_q <= 3'(merge_bytes(32'(in_format_q), write_data_q, byte_mask));
       end
       if (host_write && host_word == CSR_LINE_WIDTH) begin
-        line_width_q <= host_merged[13:0];
+        line_width_q <= 14'(merge_bytes(32'(line_width_q), write_data_q, byte_mask));
       end
     end
   end
@@ -544,7 +747,7 @@ module fbd_host_regs
     if (!rst_n) begin
       faa_addend_q <= '0;
     end else if (host_write && host_word == CSR_HOST_FAA_ADDEND) begin
-      faa_addend_q <= host_merged;
+      faa_addend_q <= merge_bytes(faa_addend_q, write_data_q, byte_mask);
     end
   end
 
@@ -562,57 +765,52 @@ module fbd_host_regs
       if (scalar_host_csr_write && core_word == CSR_SCRATCH) begin
         scratch_q <= scalar_host_csr_wdata;
       end else if (host_write && host_word == CSR_SCRATCH) begin
-        scratch_q <= host_merged;
+        scratch_q <= merge_bytes(scratch_q, write_data_q, byte_mask);
       end
 
       if (scalar_host_csr_write && core_word == CSR_WFL_THRESHOLD) begin
         wfl_threshold_q <= scalar_host_csr_wdata[6:0];
       end else if (host_write && host_word == CSR_WFL_THRESHOLD) begin
-        wfl_threshold_q <= host_merged[6:0];
+        wfl_threshold_q <= 7'(merge_bytes(32'(wfl_threshold_q), write_data_q, byte_mask));
       end
 
       if (scalar_host_csr_write && core_word == CSR_OUT_WIDTH) begin
         out_width_q <= scalar_host_csr_wdata[15:0];
       end else if (host_write && host_word == CSR_OUT_WIDTH) begin
-        out_width_q <= host_merged[15:0];
+        out_width_q <= 16'(merge_bytes(32'(out_width_q), write_data_q, byte_mask));
       end
 
       if (scalar_host_csr_write && core_word == CSR_MOD_BASE) begin
         mod_base_q <= scalar_host_csr_wdata[16:0];
       end else if (host_write && host_word == CSR_MOD_BASE) begin
-        mod_base_q <= host_merged[16:0];
+        mod_base_q <= 17'(merge_bytes(32'(mod_base_q), write_data_q, byte_mask));
       end
 
       if (scalar_host_csr_write && core_word == CSR_MOD_SIZE) begin
         mod_size_q <= scalar_host_csr_wdata[17:0];
       end else if (host_write && host_word == CSR_MOD_SIZE) begin
-        mod_size_q <= host_merged[17:0];
+        mod_size_q <= 18'(merge_bytes(32'(mod_size_q), write_data_q, byte_mask));
       end
 
       if (scalar_host_csr_write && core_word == CSR_CHROMA_DOWN) begin
         chroma_down_q <= scalar_host_csr_wdata;
       end else if (host_write && host_word == CSR_CHROMA_DOWN) begin
-        chroma_down_q <= host_merged;
+        chroma_down_q <= merge_bytes(chroma_down_q, write_data_q, byte_mask);
       end
 
       if (scalar_host_csr_write && core_word == CSR_CHROMA_UP) begin
         chroma_up_q <= scalar_host_csr_wdata[19:0];
       end else if (host_write && host_word == CSR_CHROMA_UP) begin
-        chroma_up_q <= host_merged[19:0];
+        chroma_up_q <= 20'(merge_bytes(32'(chroma_up_q), write_data_q, byte_mask));
       end
     end
   end
 
   // pixel slot, the arm itself is held in the table unit
   assign host_pixel_gamma_arm_write = (scalar_host_csr_write && core_word == CSR_GAMMA_CTRL)
-      || (host_write && host_word == CSR_GAMMA_CTRL && slave_regs_strobe[0]);
+      || (host_write && host_word == CSR_GAMMA_CTRL && write_strobe_q[0]);
   assign host_pixel_gamma_arm = scalar_host_csr_write && core_word == CSR_GAMMA_CTRL ?
-      scalar_host_csr_wdata[0] : host_merged[0];
-
-  // zero values go through the shadow write port and ignore the strobes
-  assign regs_gamma_zero_write = host_write && host_word inside {CSR_GAMMA_ZERO0, GammaZero1,
-      GammaZero2, GammaZero3};
-  assign regs_gamma_zero_table = 2'(slave_regs_offset[4:2] - 3'(CSR_GAMMA_ZERO0[4:2]));
+      scalar_host_csr_wdata[0] : write_data_q[0];
 
   // coefficient sets
   for (genvar set = 0; set < COEF_SETS; set++) begin : g_coef
@@ -624,7 +822,8 @@ module fbd_host_regs
       coef_write = 1'b0;
       for (int word = 0; word < CoefWords; word++) begin
         if (host_write && host_word == 12'(int'(CSR_COEF_BASE) + set * COEF_SET_STRIDE + word * 4)) begin
-          coef_next  = coef_update(coef_next, word, host_merged);
+          coef_next = coef_update(coef_next, word, merge_bytes(coef_word(coef_q[set], 3'(word)),
+                                                               write_data_q, byte_mask));
           coef_write = 1'b1;
         end
       end

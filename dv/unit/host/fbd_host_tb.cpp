@@ -50,6 +50,12 @@ enum Offset : uint32_t {
   MOD_BASE = 0x050,
   MOD_SIZE = 0x054,
   STREAM_STATUS = 0x058,
+  DMA_SRC = 0x080,
+  DMA_DST = 0x084,
+  DMA_LENGTH = 0x088,
+  DMA_CTRL = 0x08c,
+  DMA_STATUS = 0x090,
+  DMA_ERROR_ADDR = 0x094,
   GAMMA_CTRL = 0x0c0,
   GAMMA_STATUS = 0x0c4,
   GAMMA_ZERO0 = 0x0c8,
@@ -82,7 +88,13 @@ const std::vector<uint32_t> kNamedOffsets = {
     ID,          PARAMS,     CTRL,         STATUS,     START_PC,  PC,        CAUSE,
     ERROR_PC,    CYCLE_LO,   CYCLE_HI,     LINE_CYCLES, IRQ_STATUS, IRQ_ENABLE, ERROR_STATUS,
     SCRATCH,     IN_FORMAT,  LINE_WIDTH,   WFL_THRESHOLD, OUT_WIDTH, MOD_BASE, MOD_SIZE,
-    STREAM_STATUS, FAA_ADDEND};
+    STREAM_STATUS, DMA_SRC, DMA_DST, DMA_LENGTH, DMA_CTRL, DMA_STATUS, DMA_ERROR_ADDR, FAA_ADDEND};
+
+// dma directions with writes through the host, and error kinds, from the DMA_CTRL and DMA_STATUS rows
+constexpr uint32_t kToImem = 0;
+constexpr uint32_t kToGamma = 2;
+constexpr uint32_t kKindNone = 0;
+constexpr uint32_t kKindResponse = 1;
 
 const std::vector<uint32_t> kCoreWritable = {SCRATCH, OUT_WIDTH, MOD_BASE, MOD_SIZE, WFL_THRESHOLD};
 
@@ -145,6 +157,12 @@ struct CycleInputs {
   bool gamma_armed = false;
   bool gamma_bank = false;
   bool gamma_swap = false;
+  bool dma_busy = false;
+  bool dma_draining = false;
+  bool dma_finish = false;
+  uint32_t dma_kind = 0;
+  bool dma_error_write = false;
+  uint32_t dma_error_address = 0;
 };
 
 struct Access {
@@ -191,7 +209,14 @@ class Model {
     faa_addend = 0;
     run_pulse = halt_pulse = irq = false;
     read_started = false;
+    dma_source = dma_destination = dma_length = dma_direction = 0;
+    dma_start_pulse = dma_to_imem = false;
+    dma_done = dma_error = dma_error_write = false;
+    dma_kind = dma_error_address = 0;
   }
+
+  bool dma_busy(const CycleInputs& in) const { return dma_start_pulse || in.dma_busy || in.dma_finish; }
+  bool dma_imem_busy(const CycleInputs& in) const { return dma_to_imem && (dma_start_pulse || in.dma_busy); }
 
   // read as the host (or, with core_view, as csrr) would; returns -1 when unmapped
   int64_t value_of(uint32_t offset, bool core_view, const CycleInputs& in) const {
@@ -210,8 +235,8 @@ class Model {
         return (core_reset ? 4u : 0u) | (dma_reset ? 8u : 0u);
       case STATUS:
         return (in.running ? 1u : 0u) | (in.halted ? 2u : 0u) |
-               ((!in.core_rst_n || core_reset) ? 4u : 0u) | (in.waiting ? 16u : 0u) |
-               (cause != 0 ? 32u : 0u);
+               ((!in.core_rst_n || core_reset) ? 4u : 0u) | ((dma_reset || in.dma_draining) ? 8u : 0u) |
+               (in.waiting ? 16u : 0u) | (cause != 0 ? 32u : 0u);
       case START_PC:
         return start_pc;
       case PC:
@@ -248,6 +273,19 @@ class Model {
         return mod_size;
       case STREAM_STATUS:
         return (in.out_count << 8) | in.in_count;
+      case DMA_SRC:
+        return dma_source;
+      case DMA_DST:
+        return dma_destination;
+      case DMA_LENGTH:
+        return dma_length;
+      case DMA_CTRL:
+        return dma_direction << 1;
+      case DMA_STATUS:
+        return (dma_busy(in) ? 1u : 0u) | (dma_done ? 2u : 0u) | (dma_error ? 4u : 0u) |
+               (dma_error_write ? 8u : 0u) | (dma_kind << 4);
+      case DMA_ERROR_ADDR:
+        return dma_error_address;
       case GAMMA_CTRL:
         return in.gamma_armed ? 1 : 0;
       case GAMMA_STATUS:
@@ -280,6 +318,8 @@ class Model {
       case CYCLE_HI:
       case LINE_CYCLES:
       case STREAM_STATUS:
+      case DMA_STATUS:
+      case DMA_ERROR_ADDR:
       case GAMMA_STATUS:
         return true;
       default:
@@ -330,6 +370,7 @@ class Model {
     bool run_fire = false;
     bool halt_request = false;
     bool imem_error = false;
+    bool dma_start = false;
 
     if (write) {
       const uint32_t address = write->address & 0xfffff;
@@ -342,6 +383,16 @@ class Model {
           const uint32_t ones = write->data & mask;
           const uint32_t merged = (static_cast<uint32_t>(current) & ~mask) | ones;
           const uint32_t offset = address & 0xffc;
+          if (offset == DMA_CTRL) {
+            // a START that cannot be taken drops the whole write
+            const bool start_request = ones & 1;
+            if (!start_request || !(dma_busy(in) || dma_reset || in.dma_draining)) {
+              next.dma_direction = (merged >> 1) & 3;
+              dma_start = start_request;
+            } else {
+              next.dma_starts_ignored++;
+            }
+          }
           next.host_write(offset, merged, ones);
           if (offset == GAMMA_CTRL && (write->strobe & 1)) {
             result.arm_write.valid = true;
@@ -354,8 +405,10 @@ class Model {
           }
           if (offset == CTRL) {
             halt_request = ones & 2;
-            run_fire = (ones & 1) && !halt_request && in.halted && in.core_rst_n && !core_reset &&
-                       !(merged & 4);
+            const bool runnable = (ones & 1) && !halt_request && in.halted && in.core_rst_n && !core_reset &&
+                                  !(merged & 4);
+            run_fire = runnable && !dma_imem_busy(in);
+            if (runnable && !run_fire) next.runs_blocked++;
           }
         }
       } else if (address >= 0x10000 && address < 0x18000) {
@@ -398,10 +451,8 @@ class Model {
         }
       } else if (address >= 0x10000 && address < 0x18000) {
         if (read_started) {
-          const uint32_t bundle = (address - 0x10000) >> 4;
-          auto found = imem.find(bundle);
           const uint32_t word = (address >> 2) & 3;
-          result.rdata = found == imem.end() ? 0 : found->second[word];
+          result.rdata = read_snapshot[word];
           next.read_started = false;
         } else {
           // refused in its first cycle
@@ -423,9 +474,28 @@ class Model {
       }
     }
 
+    // the bundle is read when the port carries the read, a later dma write does not change it
     if (imem_read_start) {
       result.imem_read_allowed = imem_allowed(in);
       next.read_started = true;
+      auto found = imem.find((imem_read_start->address & 0x7fff) >> 4);
+      next.read_snapshot = found == imem.end() ? std::array<uint32_t, 4>{} : found->second;
+    }
+
+    // dma start and end
+    next.dma_start_pulse = dma_start;
+    if (dma_start) {
+      next.dma_to_imem = next.dma_direction == kToImem;
+      next.dma_done = next.dma_error = next.dma_error_write = false;
+      next.dma_kind = next.dma_error_address = 0;
+    } else if (in.dma_finish) {
+      next.dma_done = in.dma_kind == kKindNone;
+      next.dma_error = in.dma_kind != kKindNone;
+      if (in.dma_kind != kKindNone) {
+        next.dma_error_write = in.dma_error_write;
+        next.dma_kind = in.dma_kind;
+        next.dma_error_address = in.dma_error_address;
+      }
     }
 
     // core control register writes win over the host
@@ -441,12 +511,14 @@ class Model {
     if (in.error) irq_events |= 2;
     if (in.line_short || in.line_long) irq_events |= 4;
     if (imem_error) irq_events |= 8;
+    if (in.dma_finish) irq_events |= in.dma_kind == kKindNone ? 16 : 32;
     if (in.line_start) irq_events |= 64;
     if (in.gamma_swap) irq_events |= 128;
     uint32_t error_events = 0;
     if (in.line_short) error_events |= 1;
     if (in.line_long) error_events |= 2;
     if (imem_error) error_events |= 4;
+    if (in.dma_finish && in.dma_kind == kKindResponse) error_events |= 8;
     next.irq_status |= irq_events;
     next.error_status |= error_events;
 
@@ -526,6 +598,15 @@ class Model {
         break;
       case FAA_ADDEND:
         faa_addend = merged;
+        break;
+      case DMA_SRC:
+        dma_source = merged;
+        break;
+      case DMA_DST:
+        dma_destination = merged;
+        break;
+      case DMA_LENGTH:
+        dma_length = merged & 0x1fffff;
         break;
       default:
         break;
@@ -623,6 +704,20 @@ class Model {
   std::array<uint32_t, 3> staged{};
   std::map<uint32_t, std::array<uint32_t, 4>> imem;
   bool read_started = false;
+  std::array<uint32_t, 4> read_snapshot{};
+  uint32_t dma_source = 0;
+  uint32_t dma_destination = 0;
+  uint32_t dma_length = 0;
+  uint32_t dma_direction = 0;
+  bool dma_start_pulse = false;
+  bool dma_to_imem = false;
+  bool dma_done = false;
+  bool dma_error = false;
+  bool dma_error_write = false;
+  uint32_t dma_kind = 0;
+  uint32_t dma_error_address = 0;
+  uint64_t dma_starts_ignored = 0;
+  uint64_t runs_blocked = 0;
 };
 
 class Result {
@@ -663,6 +758,57 @@ struct Activity {
   double pixel_csr_write_rate = 0.0;
   double gamma_ready_rate = 1.0;
   double frame_start_rate = 0.0;
+
+  // dma stand-in: writes per transfer, chance of an idle cycle between them,
+  // cycles from the last write to the end, and the outcome
+  int dma_writes_low = 0;
+  int dma_writes_high = 8;
+  double dma_gap_rate = 0.3;
+  int dma_tail_high = 6;
+  double dma_error_rate = 0.3;
+  double dma_busy_through_finish_rate = 0.5;
+  int dma_drain_high = 6;
+};
+
+// bits [lsb + width - 1 : lsb] of a wide Verilator signal
+template <typename Words>
+uint32_t field_of(const Words& words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int b = 0; b < width; b++) {
+    const int bit = lsb + b;
+    value |= static_cast<uint64_t>((words[bit / 32] >> (bit % 32)) & 1u) << b;
+  }
+  return static_cast<uint32_t>(value);
+}
+
+struct DmaImemWrite {
+  uint32_t address = 0;
+  std::array<uint32_t, 4> data{};
+};
+
+struct DmaGammaWrite {
+  uint32_t address = 0;
+  uint32_t data = 0;
+};
+
+// the engine as the host sees it: busy after a start, some writes, then one finish
+// pulse, or a drain after the soft reset
+struct DmaStub {
+  bool busy = false;
+  bool finish = false;
+  bool draining = false;
+  int drain_left = 0;
+  uint32_t direction = 0;
+  uint32_t destination = 0;
+  int writes_left = 0;
+  int tail = 0;
+  bool offer = false;
+  DmaImemWrite imem;
+  DmaGammaWrite gamma;
+  uint32_t kind = 0;
+  bool error_write = false;
+  uint32_t error_address = 0;
+  int wait = 0;
 };
 
 class Bench {
@@ -711,6 +857,9 @@ class Bench {
     gamma_held_ = false;
     gamma_armed_ = gamma_bank_ = gamma_swap_ = false;
     gamma_open_ = false;
+    dma_ = DmaStub();
+    dma_imem_queue_.clear();
+    dma_gamma_queue_.clear();
     for (int i = 0; i < cycles; i++) edge(false);
     top_->rst_n = 1;
     model_.reset();
@@ -759,6 +908,18 @@ class Bench {
     dmem_latency_high_ = high;
   }
   uint64_t shadow_writes() const { return shadow_writes_; }
+  uint64_t dma_starts() const { return dma_starts_; }
+  uint64_t dma_finishes() const { return dma_finishes_; }
+  uint64_t dma_imem_writes() const { return dma_imem_writes_; }
+  uint64_t dma_gamma_writes() const { return dma_gamma_writes_; }
+  uint64_t dma_waits() const { return dma_waits_; }
+  bool dma_busy() const { return dma_.busy || dma_.draining || dma_.finish; }
+  bool dma_queues_empty() const { return dma_imem_queue_.empty() && dma_gamma_queue_.empty(); }
+
+  // longest response of a write, from the cycle the slave holds address and data
+  void clear_latency() { gamma_latency_ = imem_latency_ = 0; }
+  int gamma_latency() const { return gamma_latency_; }
+  int imem_latency() const { return imem_latency_; }
 
   // one clock cycle of the whole bench
   void cycle() {
@@ -777,6 +938,7 @@ class Bench {
     int w_delay = 0;
     bool aw_done = false;
     bool w_done = false;
+    uint64_t held_cycle = 0;
   };
 
   void drive_core() {
@@ -905,6 +1067,95 @@ class Bench {
     // instruction memory read data, one cycle after the read
     top_->fetch_host_imem_rvalid = fetch_rvalid_;
     for (int w = 0; w < 4; w++) top_->fetch_host_imem_rdata[w] = fetch_rvalid_ ? fetch_rdata_[w] : rng_();
+
+    // dma stand-in, whose offers hold their payload until taken
+    in.dma_busy = dma_.busy;
+    in.dma_draining = dma_.draining;
+    in.dma_finish = dma_.finish;
+    in.dma_kind = dma_.finish ? dma_.kind : rng_() % 4;
+    in.dma_error_write = dma_.finish ? dma_.error_write : (rng_() & 1);
+    in.dma_error_address = dma_.finish ? dma_.error_address : rng_();
+    top_->dma_host_busy = in.dma_busy;
+    top_->dma_host_draining = in.dma_draining;
+    top_->dma_host_finish = in.dma_finish;
+    top_->dma_host_result = (static_cast<uint64_t>(in.dma_error_write) << 34) |
+                            (static_cast<uint64_t>(in.dma_kind) << 32) | in.dma_error_address;
+    const bool imem_offer = dma_.offer && dma_.direction == kToImem;
+    const bool gamma_offer = dma_.offer && dma_.direction == kToGamma;
+    top_->dma_host_imem_write = imem_offer;
+    top_->dma_host_imem_address = imem_offer ? dma_.imem.address : rng_() & 0x7ff;
+    for (int w = 0; w < 4; w++) top_->dma_host_imem_wdata[w] = imem_offer ? dma_.imem.data[w] : rng_();
+    top_->dma_host_gamma_write = gamma_offer;
+    top_->dma_host_gamma_address = gamma_offer ? dma_.gamma.address : rng_() & 0x1ff;
+    top_->dma_host_gamma_wdata = gamma_offer ? dma_.gamma.data : rng_();
+  }
+
+  // the stand-in's next state, after the clock edge of this cycle
+  void step_dma() {
+    auto* t = top_.get();
+    auto chance = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; };
+    auto pick = [&](int low, int high) { return low + static_cast<int>(rng_() % static_cast<uint32_t>(high - low + 1)); };
+    const Activity& a = activity_;
+
+    if (dma_imem_accept_ || dma_gamma_accept_) {
+      dma_.offer = false;
+      dma_.writes_left--;
+    }
+    if (dma_.finish) {
+      dma_.finish = false;
+      dma_.busy = false;
+    }
+
+    // the soft reset stops the transfer, an offered write stays until taken
+    if (dma_reset_seen_ && dma_.busy && !dma_.draining) {
+      dma_.draining = true;
+      dma_.drain_left = pick(0, a.dma_drain_high);
+      dma_.writes_left = 0;
+    }
+    if (dma_.draining) {
+      if (dma_.drain_left > 0) {
+        dma_.drain_left--;
+      } else if (!dma_.offer) {
+        dma_.draining = false;
+        dma_.busy = false;
+      }
+      return;
+    }
+
+    if (dma_start_seen_) {
+      if (dma_.busy) result_.fail("cycle %llu: dma start while the engine is busy", (unsigned long long)cycle_);
+      dma_starts_++;
+      dma_.busy = true;
+      dma_.direction = field_of(t->host_dma_command, 0, 2);
+      dma_.destination = field_of(t->host_dma_command, 23, 32);
+      const bool writes = dma_.direction == kToImem || dma_.direction == kToGamma;
+      dma_.writes_left = writes ? pick(a.dma_writes_low, a.dma_writes_high) : 0;
+      dma_.tail = pick(0, a.dma_tail_high);
+      return;
+    }
+    if (!dma_.busy) return;
+
+    if (dma_.writes_left > 0) {
+      if (!dma_.offer && !chance(a.dma_gap_rate)) {
+        dma_.offer = true;
+        dma_.imem.address = ((dma_.destination >> 4) + rng_() % 64) & 0x7ff;
+        for (auto& word : dma_.imem.data) word = rng_();
+        dma_.gamma.address = ((dma_.destination >> 2) + rng_() % 64) & 0x1ff;
+        dma_.gamma.data = rng_();
+      }
+      return;
+    }
+    if (dma_.offer) return;
+    if (dma_.tail > 0) {
+      dma_.tail--;
+      return;
+    }
+    dma_.finish = true;
+    dma_.busy = chance(a.dma_busy_through_finish_rate);
+    dma_.kind = chance(a.dma_error_rate) ? 1 + rng_() % 3 : kKindNone;
+    dma_.error_write = dma_.kind != kKindNone && (rng_() & 1);
+    dma_.error_address = dma_.kind != kKindNone ? rng_() : 0;
+    dma_finishes_++;
   }
 
   void drive_bus() {
@@ -989,6 +1240,16 @@ class Bench {
     expect("host_pixel_chroma_down", t->host_pixel_chroma_down, m.chroma_down);
     expect("host_pixel_chroma_up", t->host_pixel_chroma_up, m.chroma_up);
     expect("host_pixel_line_width", t->host_pixel_line_width, m.line_width);
+    expect("host_dma_start", t->host_dma_start, m.dma_start_pulse);
+    expect("host_dma_core_halted", t->host_dma_core_halted, m.imem_allowed(inputs_));
+    if (t->host_dma_start) {
+      expect("host_dma_command.source", field_of(t->host_dma_command, 55, 32), m.dma_source);
+      expect("host_dma_command.destination", field_of(t->host_dma_command, 23, 32), m.dma_destination);
+      expect("host_dma_command.length", field_of(t->host_dma_command, 2, 21), m.dma_length);
+      expect("host_dma_command.direction", field_of(t->host_dma_command, 0, 2), m.dma_direction);
+    }
+    if (t->host_dma_imem_ready && !t->dma_host_imem_write) result_.fail("host_dma_imem_ready without a write");
+    if (t->host_dma_gamma_ready && !t->dma_host_gamma_write) result_.fail("host_dma_gamma_ready without a write");
 
     // a refused shadow write is held unchanged into the next cycle
     if (gamma_held_) {
@@ -1013,8 +1274,10 @@ class Bench {
   void sample_handshakes() {
     auto* t = top_.get();
     if (write_) {
+      const bool held = write_->aw_done && write_->w_done;
       if (t->s_axil_awvalid && t->s_axil_awready) write_->aw_done = true;
       if (t->s_axil_wvalid && t->s_axil_wready) write_->w_done = true;
+      if (!held && write_->aw_done && write_->w_done) write_->held_cycle = cycle_;
     }
     if (read_ && t->s_axil_arvalid && t->s_axil_arready) read_->aw_done = true;
     b_handshake_ = t->s_axil_bvalid && t->s_axil_bready;
@@ -1026,6 +1289,7 @@ class Bench {
     arm_write_ = t->host_pixel_gamma_arm_write;
     arm_value_ = t->host_pixel_gamma_arm;
     sample_dmem();
+    sample_dma();
     port_valid_ = t->host_fetch_imem_valid;
     port_write_ = t->host_fetch_imem_write;
     port_address_ = t->host_fetch_imem_address;
@@ -1076,6 +1340,36 @@ class Bench {
     dmem_requests_++;
   }
 
+  // dma writes the host took in this cycle, and how long an offer has waited
+  void sample_dma() {
+    auto* t = top_.get();
+    dma_start_seen_ = t->rst_n && t->host_dma_start;
+    dma_reset_seen_ = t->rst_n && t->host_dma_reset;
+    dma_imem_accept_ = t->rst_n && t->dma_host_imem_write && t->host_dma_imem_ready;
+    dma_gamma_accept_ = t->rst_n && t->dma_host_gamma_write && t->host_dma_gamma_ready;
+    if (dma_imem_accept_) {
+      dma_imem_queue_.push_back(dma_.imem);
+      dma_imem_writes_++;
+    }
+    if (dma_gamma_accept_) {
+      dma_gamma_queue_.push_back(dma_.gamma);
+      dma_gamma_writes_++;
+    }
+    if (!t->rst_n || !dma_.offer || dma_imem_accept_ || dma_gamma_accept_) {
+      dma_.wait = 0;
+      return;
+    }
+    dma_.wait++;
+    dma_waits_++;
+    // the host port never refuses twice running, and neither does the shadow
+    // port while the table unit is always ready
+    const bool bounded = dma_.direction == kToImem || activity_.gamma_ready_rate >= 1.0;
+    if (bounded && dma_.wait > 1) {
+      result_.fail("cycle %llu: dma %s write waited %d cycles", (unsigned long long)cycle_,
+                   dma_.direction == kToImem ? "instruction memory" : "shadow", dma_.wait);
+    }
+  }
+
   bool core_rst_n() const { return (sync_ & 2) != 0; }
 
   void edge(bool step_model) {
@@ -1121,6 +1415,12 @@ class Bench {
                         static_cast<int>(rng_() % static_cast<uint32_t>(dmem_latency_high_ - dmem_latency_low_ + 1));
     }
 
+    if (t->rst_n) {
+      step_dma();
+    } else {
+      dma_ = DmaStub();
+    }
+
     const bool request_before = t->rst_n && !t->host_core_reset;
     t->clk = 1;
     context_->timeInc(1);
@@ -1151,6 +1451,23 @@ class Bench {
 
     const Model::StepResult step = model_.step(inputs_, write, read, read_start);
 
+    // a port write that is not the host's must be the oldest dma write taken
+    if (port_write && !step.port_write.valid) {
+      if (dma_imem_queue_.empty()) {
+        result_.fail("cycle %llu: instruction memory write with nothing pending", (unsigned long long)cycle_);
+      } else {
+        const DmaImemWrite want = dma_imem_queue_.front();
+        dma_imem_queue_.pop_front();
+        bool same = t->host_fetch_imem_address == want.address;
+        for (int w = 0; w < 4; w++) same = same && t->host_fetch_imem_wdata[w] == want.data[w];
+        if (!same) {
+          result_.fail("dma instruction memory write at bundle %d, expected bundle %d", t->host_fetch_imem_address,
+                       want.address);
+        }
+        model_.imem[want.address] = want.data;
+      }
+    }
+
     if (write && write->dmem_requests != (step.dmem_request ? 1 : 0)) {
       result_.fail("write 0x%05x: %d data memory requests, expected %d", write->address, write->dmem_requests,
                    step.dmem_request ? 1 : 0);
@@ -1160,6 +1477,9 @@ class Bench {
                    step.dmem_request ? 1 : 0);
     }
     if (write) {
+      const int latency = static_cast<int>(cycle_ - write_->held_cycle);
+      if (step.shadow_write.valid) gamma_latency_ = std::max(gamma_latency_, latency);
+      if (step.port_write.valid) imem_latency_ = std::max(imem_latency_, latency);
       if (t->s_axil_bresp != step.response) {
         result_.fail("write 0x%05x: bresp %d, expected %d", write->address, t->s_axil_bresp, step.response);
       }
@@ -1184,15 +1504,26 @@ class Bench {
         result_.fail("instruction memory read at bundle %d", t->host_fetch_imem_address);
       }
     }
-    if (step.shadow_write.valid != shadow_taken_) {
-      result_.fail("cycle %llu: gamma shadow write %d, expected %d", (unsigned long long)cycle_, shadow_taken_,
-                   step.shadow_write.valid);
-    } else if (shadow_taken_) {
+    if (step.shadow_write.valid && !shadow_taken_) {
+      result_.fail("cycle %llu: gamma shadow write missing", (unsigned long long)cycle_);
+    } else if (step.shadow_write.valid) {
       if (held_address_ != step.shadow_write.address || held_data_ != step.shadow_write.data) {
         result_.fail("gamma shadow write 0x%03x 0x%08x, expected 0x%03x 0x%08x", held_address_, held_data_,
                      step.shadow_write.address, step.shadow_write.data);
       }
       shadow_writes_++;
+    } else if (shadow_taken_) {
+      // the host's own write is taken in the cycle before bvalid rises, any other is the dma's
+      if (dma_gamma_queue_.empty()) {
+        result_.fail("cycle %llu: gamma shadow write with nothing pending", (unsigned long long)cycle_);
+      } else {
+        const DmaGammaWrite want = dma_gamma_queue_.front();
+        dma_gamma_queue_.pop_front();
+        if (held_address_ != want.address || held_data_ != want.data) {
+          result_.fail("dma shadow write 0x%03x 0x%08x, expected 0x%03x 0x%08x", held_address_, held_data_,
+                       want.address, want.data);
+        }
+      }
     }
     if (step.arm_write.valid != arm_write_) {
       result_.fail("cycle %llu: GAMMA_CTRL write %d, expected %d", (unsigned long long)cycle_, arm_write_,
@@ -1201,10 +1532,9 @@ class Bench {
       result_.fail("cycle %llu: GAMMA_CTRL.ARM written %d, expected %d", (unsigned long long)cycle_, arm_value_,
                    step.arm_write.data);
     }
-    if (step.port_write.valid != port_write) {
-      result_.fail("cycle %llu: instruction memory write %d, expected %d", (unsigned long long)cycle_,
-                   port_write, step.port_write.valid);
-    } else if (port_write) {
+    if (step.port_write.valid && !port_write) {
+      result_.fail("cycle %llu: instruction memory write missing", (unsigned long long)cycle_);
+    } else if (step.port_write.valid) {
       if (t->host_fetch_imem_address != step.port_write.address) {
         result_.fail("instruction memory write at bundle %d, expected %d", t->host_fetch_imem_address,
                      step.port_write.address);
@@ -1275,6 +1605,21 @@ class Bench {
   bool arm_value_ = false;
   uint64_t shadow_writes_ = 0;
 
+  DmaStub dma_;
+  std::deque<DmaImemWrite> dma_imem_queue_;
+  std::deque<DmaGammaWrite> dma_gamma_queue_;
+  bool dma_start_seen_ = false;
+  bool dma_reset_seen_ = false;
+  bool dma_imem_accept_ = false;
+  bool dma_gamma_accept_ = false;
+  uint64_t dma_starts_ = 0;
+  uint64_t dma_finishes_ = 0;
+  uint64_t dma_imem_writes_ = 0;
+  uint64_t dma_gamma_writes_ = 0;
+  uint64_t dma_waits_ = 0;
+  int gamma_latency_ = 0;
+  int imem_latency_ = 0;
+
   bool port_valid_ = false;
   bool port_write_ = false;
   uint32_t port_address_ = 0;
@@ -1292,8 +1637,9 @@ void read_all(Bench& bench) {
 }
 
 uint32_t random_rw_offset(std::mt19937& rng) {
-  static const std::vector<uint32_t> kRw = {CTRL,       START_PC,      IRQ_ENABLE, SCRATCH,  IN_FORMAT, LINE_WIDTH,
-                                            WFL_THRESHOLD, OUT_WIDTH, MOD_BASE,   MOD_SIZE, FAA_ADDEND};
+  static const std::vector<uint32_t> kRw = {CTRL,      START_PC,  IRQ_ENABLE, SCRATCH,    IN_FORMAT, LINE_WIDTH,
+                                            WFL_THRESHOLD, OUT_WIDTH, MOD_BASE, MOD_SIZE, FAA_ADDEND, DMA_SRC,
+                                            DMA_DST,   DMA_LENGTH, DMA_CTRL};
   if (rng() % 3 == 0) return 0x400 + (rng() % (32 * kCoefSets)) / 4 * 4;
   uint32_t offset = kRw[rng() % kRw.size()];
   return offset;
@@ -1331,13 +1677,13 @@ void case_read_only(Bench& bench) {
   auto& rng = bench.rng();
   const uint64_t before = bench.responses(kSlvErr);
   for (uint32_t offset : std::vector<uint32_t>{ID, PARAMS, STATUS, PC, CAUSE, ERROR_PC, CYCLE_LO, CYCLE_HI,
-                                              LINE_CYCLES, STREAM_STATUS}) {
+                                              LINE_CYCLES, STREAM_STATUS, DMA_STATUS, DMA_ERROR_ADDR}) {
     bench.queue_write(offset, rng(), 0xf);
     bench.queue_write(offset, 0, random_strobe(rng));
   }
   read_all(bench);
   bench.run_until_idle();
-  if (bench.responses(kSlvErr) - before != 20) bench.result().fail("read-only writes answered OKAY");
+  if (bench.responses(kSlvErr) - before != 24) bench.result().fail("read-only writes answered OKAY");
 }
 
 void case_unmapped(Bench& bench) {
@@ -1854,6 +2200,232 @@ void case_dmem_reset_in_traffic(Bench& bench) {
   }
 }
 
+// waits for the dma stand-in to go idle, with every write it offered delivered
+void wait_dma_idle(Bench& bench) {
+  for (int i = 0; i < 2000 && (bench.dma_busy() || !bench.dma_queues_empty()); i++) bench.run(1);
+  bench.run(4);
+  if (bench.dma_busy()) bench.result().fail("dma stand-in did not finish");
+  if (!bench.dma_queues_empty()) bench.result().fail("a dma write taken by the host was not delivered");
+}
+
+// reset values, byte strobes and the read-only status registers
+void case_dma_registers(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().force_halted = true;
+  auto& rng = bench.rng();
+  const uint64_t starts = bench.dma_starts();
+  for (uint32_t offset : {DMA_SRC, DMA_DST, DMA_LENGTH, DMA_CTRL, DMA_STATUS, DMA_ERROR_ADDR}) bench.queue_read(offset);
+  bench.run_until_idle();
+  const uint64_t errors = bench.responses(kSlvErr);
+  for (int i = 0; i < 200; i++) {
+    const uint32_t offset = std::vector<uint32_t>{DMA_SRC, DMA_DST, DMA_LENGTH, DMA_CTRL}[rng() % 4];
+    const uint32_t data = offset == DMA_CTRL ? rng() & ~1u : rng();
+    bench.queue_write(offset, data, random_strobe(rng));
+    bench.queue_read(offset);
+  }
+  bench.queue_write(DMA_STATUS, rng(), 0xf);
+  bench.queue_write(DMA_ERROR_ADDR, rng(), 0xf);
+  bench.run_until_idle();
+  if (bench.responses(kSlvErr) - errors != 2) bench.result().fail("DMA_STATUS or DMA_ERROR_ADDR write answered OKAY");
+  if (bench.dma_starts() != starts) bench.result().fail("a DMA_CTRL write without START started a transfer");
+}
+
+// transfers in every direction ending done or with an error, START while busy
+void case_dma_transfers(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().force_halted = true;
+  bench.activity().dma_writes_low = 1;
+  bench.activity().dma_writes_high = 6;
+  bench.activity().event_rate = 0.005;
+  auto& rng = bench.rng();
+  const uint64_t starts = bench.dma_starts();
+  const uint64_t finishes = bench.dma_finishes();
+  const uint64_t ignored = bench.model().dma_starts_ignored;
+  for (int i = 0; i < 150; i++) {
+    bench.queue_write(DMA_SRC, rng(), random_strobe(rng));
+    bench.queue_write(DMA_DST, rng(), 0xf);
+    bench.queue_write(DMA_LENGTH, rng(), random_strobe(rng));
+    bench.queue_write(DMA_CTRL, (rng() % 4) << 1 | 1, rng() % 8 ? 0xf : random_strobe(rng));
+    if (rng() % 2) bench.queue_write(DMA_CTRL, (rng() % 4) << 1 | 1, 0xf);
+    for (int k = 0; k < 3; k++) bench.queue_read(DMA_STATUS);
+    bench.queue_read(DMA_ERROR_ADDR);
+    bench.queue_read(DMA_CTRL);
+    bench.queue_read(rng() % 2 ? IRQ_STATUS : ERROR_STATUS);
+    if (rng() % 3 == 0) bench.queue_write(IRQ_STATUS, 0x30, 0xf);
+    if (rng() % 3 == 0) bench.queue_write(ERROR_STATUS, 0x8, 0xf);
+    bench.run_until_idle();
+    if (rng() % 2) wait_dma_idle(bench);
+    bench.queue_read(DMA_STATUS);
+    bench.queue_read(DMA_ERROR_ADDR);
+    bench.queue_read(IRQ_STATUS);
+    bench.queue_read(ERROR_STATUS);
+  }
+  bench.run_until_idle();
+  wait_dma_idle(bench);
+  if (bench.dma_starts() - starts < 100) bench.result().fail("only %llu transfers started",
+                                                            (unsigned long long)(bench.dma_starts() - starts));
+  if (bench.dma_finishes() - finishes != bench.dma_starts() - starts) bench.result().fail("a transfer did not end");
+  if (bench.model().dma_starts_ignored == ignored) bench.result().fail("no START met a busy engine");
+}
+
+// the core stays halted while a transfer into instruction memory is busy
+void case_dma_run_block(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().halt_rate = 0.2;
+  bench.activity().dma_writes_low = 4;
+  bench.activity().dma_writes_high = 12;
+  bench.activity().dma_gap_rate = 0.5;
+  bench.activity().dma_tail_high = 10;
+  auto& rng = bench.rng();
+  const uint64_t blocked = bench.model().runs_blocked;
+  for (int i = 0; i < 80; i++) {
+    bench.queue_write(DMA_DST, rng() & 0x7ff0, 0xf);
+    bench.queue_write(DMA_CTRL, (rng() % 3 ? kToImem : rng() % 4) << 1 | 1, 0xf);
+    bench.queue_write(CTRL, 1, 0xf);
+    bench.queue_read(STATUS);
+    bench.queue_read(DMA_STATUS);
+    bench.run_until_idle();
+    wait_dma_idle(bench);
+    bench.queue_write(CTRL, 1, 0xf);
+    bench.queue_read(STATUS);
+    bench.run_until_idle();
+  }
+  if (bench.model().runs_blocked == blocked) bench.result().fail("no run command met a busy transfer");
+}
+
+// dma and host writes on the instruction memory port, each waiting at most one access of the other
+void case_dma_imem_merge(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().force_halted = true;
+  bench.activity().dma_writes_low = 30;
+  bench.activity().dma_writes_high = 60;
+  bench.activity().dma_gap_rate = 0.0;
+  bench.activity().dma_tail_high = 2;
+  bench.activity().dma_error_rate = 0.0;
+  auto& rng = bench.rng();
+  const uint64_t waits = bench.dma_waits();
+  const uint64_t writes = bench.dma_imem_writes();
+  bench.clear_latency();
+  bench.set_no_delay(true);
+  for (int round = 0; round < 30; round++) {
+    bench.queue_write(DMA_DST, (rng() % 2048) * 16, 0xf);
+    bench.queue_write(DMA_CTRL, kToImem << 1 | 1, 0xf);
+    // The write latency is measured only in rounds without reads, because a write
+    // also waits for a read that holds the slave. Mixed rounds put a read right
+    // behind a bundle write, so the host asks for the port twice running.
+    if (round % 3 == 0) {
+      for (int k = 0; k < 24; k++) bench.queue_read(0x10000 + (rng() % 0x8000) / 4 * 4);
+    } else if (round % 3 == 1) {
+      for (int k = 0; k < 6; k++) imem_bundle(bench, rng() % 2048, false);
+    } else {
+      for (int k = 0; k < 6; k++) imem_bundle(bench, rng() % 2048, true);
+    }
+    bench.run_until_idle();
+    wait_dma_idle(bench);
+    if (round % 3 == 1 && bench.imem_latency() > 3) {
+      bench.result().fail("bundle write answered after %d cycles", bench.imem_latency());
+    }
+    bench.clear_latency();
+  }
+  bench.set_no_delay(false);
+  if (bench.dma_waits() == waits) bench.result().fail("the dma never waited for the host");
+  if (bench.dma_imem_writes() - writes < 900) bench.result().fail("too few dma instruction memory writes");
+}
+
+// dma and host shadow writes through the one register stage
+void case_dma_gamma_merge(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().force_halted = true;
+  bench.activity().dma_writes_low = 30;
+  bench.activity().dma_writes_high = 60;
+  bench.activity().dma_gap_rate = 0.0;
+  bench.activity().dma_tail_high = 2;
+  auto& rng = bench.rng();
+  const uint64_t waits = bench.dma_waits();
+  const uint64_t writes = bench.dma_gamma_writes();
+  bench.set_no_delay(true);
+  for (double ready : {1.0, 0.5}) {
+    bench.activity().gamma_ready_rate = ready;
+    bench.clear_latency();
+    for (int round = 0; round < 15; round++) {
+      bench.queue_write(DMA_DST, rng() & 0x7fc, 0xf);
+      bench.queue_write(DMA_CTRL, kToGamma << 1 | 1, 0xf);
+      for (int k = 0; k < 12; k++) {
+        if (rng() % 4 == 0) {
+          bench.queue_write(GAMMA_ZERO0 + 4 * (rng() % 4), rng(), random_strobe(rng));
+        } else {
+          bench.queue_write(kGammaBase + (rng() % 0x800), rng(), random_strobe(rng));
+        }
+        if (rng() % 4 == 0) bench.queue_read(kGammaBase + (rng() % 0x800) / 4 * 4);
+      }
+      bench.run_until_idle();
+      wait_dma_idle(bench);
+    }
+    if (ready >= 1.0 && bench.gamma_latency() > 4) {
+      bench.result().fail("shadow write answered after %d cycles", bench.gamma_latency());
+    }
+  }
+  bench.set_no_delay(false);
+  if (bench.dma_waits() == waits) bench.result().fail("the dma never waited for the host");
+  if (bench.dma_gamma_writes() - writes < 600) bench.result().fail("too few dma shadow writes");
+}
+
+// the soft reset in mid-transfer: STATUS[3], START ignored, no end reported, a new start afterwards
+void case_dma_soft_reset(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().force_halted = true;
+  bench.activity().dma_writes_low = 8;
+  bench.activity().dma_writes_high = 30;
+  bench.activity().dma_gap_rate = 0.5;
+  bench.activity().dma_drain_high = 10;
+  auto& rng = bench.rng();
+  const uint64_t ignored = bench.model().dma_starts_ignored;
+  for (int round = 0; round < 30; round++) {
+    bench.queue_write(DMA_CTRL, (rng() % 4) << 1 | 1, 0xf);
+    bench.run_until_idle();
+    bench.run(rng() % 12);
+    bench.queue_write(CTRL, 0x8, 0xf);
+    bench.queue_read(STATUS);
+    bench.queue_write(DMA_CTRL, (rng() % 4) << 1 | 1, 0xf);
+    bench.queue_read(DMA_STATUS);
+    bench.queue_read(DMA_CTRL);
+    bench.queue_read(STATUS);
+    bench.queue_write(CTRL, 0x0, 0xf);
+    for (int k = 0; k < 3; k++) {
+      bench.queue_read(STATUS);
+      bench.queue_read(DMA_STATUS);
+    }
+    bench.queue_write(DMA_CTRL, (rng() % 4) << 1 | 1, 0xf);
+    bench.queue_read(DMA_STATUS);
+    bench.run_until_idle();
+    wait_dma_idle(bench);
+  }
+  if (bench.model().dma_starts_ignored == ignored) bench.result().fail("no START met the soft reset or the drain");
+}
+
+// system reset with a transfer running, then dma registers in the first cycle after it
+void case_dma_system_reset(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().force_halted = true;
+  bench.activity().dma_writes_high = 20;
+  auto& rng = bench.rng();
+  for (int round = 0; round < 8; round++) {
+    bench.queue_write(DMA_SRC, rng(), 0xf);
+    bench.queue_write(DMA_CTRL, (rng() % 4) << 1 | 1, 0xf);
+    for (int k = 0; k < 10; k++) bench.queue_write(kGammaBase + (rng() % 0x800), rng(), 0xf);
+    bench.run(10 + rng() % 40);
+    bench.system_reset(2 + rng() % 3);
+    bench.set_no_delay(true);
+    bench.queue_write(DMA_CTRL, kToGamma << 1 | 1, 0xf);
+    bench.queue_read(DMA_STATUS);
+    bench.queue_read(DMA_SRC);
+    bench.queue_read(STATUS);
+    bench.run_until_idle();
+    bench.set_no_delay(false);
+    wait_dma_idle(bench);
+  }
+}
+
 void case_soak(Bench& bench) {
   bench.activity() = Activity();
   bench.activity().event_rate = 0.01;
@@ -1879,6 +2451,7 @@ void case_soak(Bench& bench) {
   }
   bench.queue_write(CTRL, 0, 0xf);
   bench.run_until_idle();
+  wait_dma_idle(bench);
 }
 
 }  // namespace
@@ -1914,6 +2487,13 @@ int main(int argc, char** argv) {
       {"test-and-set and fetch-and-add aliases", case_dmem_atomics},
       {"data memory in core reset", case_dmem_core_reset},
       {"system reset in data memory traffic", case_dmem_reset_in_traffic},
+      {"dma registers", case_dma_registers},
+      {"dma transfers and status", case_dma_transfers},
+      {"run command during a dma into instruction memory", case_dma_run_block},
+      {"dma and host on the instruction memory port", case_dma_imem_merge},
+      {"dma and host on the shadow write port", case_dma_gamma_merge},
+      {"dma soft reset", case_dma_soft_reset},
+      {"system reset during a dma", case_dma_system_reset},
       {"random soak", case_soak},
   };
 
