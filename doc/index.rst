@@ -9,6 +9,7 @@ Frostburg-DSP
    microarchitecture
    pixel
    dmem
+   dma
    verification
    design_review
    known_issues

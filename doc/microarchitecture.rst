@@ -15,6 +15,7 @@ signals are ``LANES * 16`` bits wide, lane 0 in the low bits. Types come from ``
                                          |push                         | data-memory port
                            fbd_stream_out -> m_axis        fbd_dmem (host and DMA ports too)
    s_axil -> fbd_host (registers, coefficient sets, instruction memory window, irq)
+             fbd_dma <-> m_axi (instruction memory and shadow writes through fbd_host, data memory through fbd_dmem)
 
 Resets
 ------
@@ -421,16 +422,269 @@ write with ``wstrb[0]`` low sends no arm write) and holds a shadow write until `
 ``fbd_host``
 ~~~~~~~~~~~~
 
-Signals ``s_axil_*`` and ``irq`` as at the top. Out: ``host_core_reset`` (``CTRL.CORE_RESET``),
-``host_scalar_run``, ``host_scalar_halt``, ``host_scalar_start_pc``, ``host_scalar_mod_base``,
-``host_scalar_mod_size``, ``host_scalar_csr_rdata``, ``host_vector_coef``, ``host_window_line_width``,
-``host_stream_in_components``, ``host_stream_in_line_width``, ``host_stream_in_wfl_threshold``,
-``host_stream_out_width``, and the instruction memory access ``host_fetch_imem_*``. In: ``core_rst_n`` (to
-report the reset in progress), the ``scalar_host_*`` status and CSR signals, ``stream_in_host_*``,
-``stream_out_host_fifo_count`` and ``fetch_host_imem_*``. Toward the data memory: out ``host_dma_reset``
-(``CTRL.DMA_RESET``), ``host_dmem_req_valid`` and ``host_dmem_req``, in ``dmem_host_req_ready``,
-``dmem_host_rsp_valid`` and ``dmem_host_rsp``. The data-memory window logic sits in ``fbd_host_dmem``. ``host_scalar_run`` is only pulsed while
-``scalar_host_halted`` is set and ``core_rst_n`` is high.
+Signals ``s_axil_*`` and ``irq`` are as at the top. ``fbd_host`` uses ``system_rst_n`` and holds the AXI4-Lite
+slave (``fbd_axil_slave``), the control registers (``fbd_host_regs``), the instruction memory window
+(``fbd_host_imem``) and the data-memory window (``fbd_host_dmem``). A register write is captured in one cycle and
+written in the next, and every shadow write, from the host or the DMA engine, passes through one register in
+``fbd_host`` before the gamma tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``core_rst_n``
+     - in
+     - 1
+     - core reset, for ``STATUS.CORE_RESET`` and the run and instruction memory checks
+   * - ``host_core_reset``, ``host_dma_reset``
+     - out
+     - 1, 1
+     - ``CTRL.CORE_RESET`` and ``CTRL.DMA_RESET``
+   * - ``host_scalar_run``, ``host_scalar_halt``
+     - out
+     - 1, 1
+     - one-cycle commands in the cycle ``bvalid`` rises, run only while ``scalar_host_halted`` is set,
+       ``core_rst_n`` is high and no DMA transfer into instruction memory is busy
+   * - ``host_scalar_start_pc``, ``host_scalar_mod_base``, ``host_scalar_mod_size``
+     - out
+     - ``PC_BITS``, 32, 32
+     - ``START_PC``, ``MOD_BASE`` and ``MOD_SIZE``
+   * - ``scalar_host_csr_raddr``, ``host_scalar_csr_rdata``
+     - in, out
+     - 12, 32
+     - ``csrr`` read, data in the same cycle
+   * - ``scalar_host_csr_write``, ``scalar_host_csr_waddr``, ``scalar_host_csr_wdata``
+     - in
+     - 1, 12, 32
+     - ``csrw`` write
+   * - ``scalar_host_running``, ``scalar_host_halted``, ``scalar_host_waiting``, ``scalar_host_pc``
+     - in
+     - 1, 1, 1, ``PC_BITS``
+     - ``STATUS`` bits and ``PC``
+   * - ``scalar_host_error``, ``scalar_host_cause``, ``scalar_host_error_pc``
+     - in
+     - 1, ``cause_e``, ``PC_BITS``
+     - program error, recorded in ``CAUSE`` and ``ERROR_PC``
+   * - ``scalar_host_halt_event``, ``scalar_host_line_start``, ``scalar_host_line_stop``
+     - in
+     - 1, 1, 1
+     - events for ``IRQ_STATUS`` and ``LINE_CYCLES``
+   * - ``host_vector_coef``
+     - out
+     - ``COEF_SETS`` ``coef_set_t``
+     - coefficient sets
+   * - ``host_window_line_width``, ``host_stream_in_components``, ``host_stream_in_line_width``,
+       ``host_stream_in_wfl_threshold``, ``host_stream_out_width``
+     - out
+     - 14, 3, 14, 7, 16
+     - ``LINE_WIDTH``, ``IN_FORMAT``, ``LINE_WIDTH``, ``WFL_THRESHOLD`` and ``OUT_WIDTH``
+   * - ``stream_in_host_line_short``, ``stream_in_host_line_long``, ``stream_in_host_fifo_count``,
+       ``stream_out_host_fifo_count``
+     - in
+     - 1, 1, 7, 5
+     - line length errors and ``STREAM_STATUS``
+   * - ``host_fetch_imem_valid``, ``host_fetch_imem_write``, ``host_fetch_imem_address``,
+       ``host_fetch_imem_wdata``
+     - out
+     - 1, 1, ``PC_BITS``, ``BUNDLE_BITS``
+     - one instruction memory access per cycle from flops, of the host or the DMA engine
+   * - ``fetch_host_imem_rvalid``, ``fetch_host_imem_rdata``
+     - in
+     - 1, ``BUNDLE_BITS``
+     - read data, one cycle after the read
+   * - ``host_pixel_gamma_write``, ``host_pixel_gamma_address``, ``host_pixel_gamma_wdata``
+     - out
+     - 1, 10, 32
+     - shadow write register, held until ``pixel_host_gamma_ready``
+   * - ``pixel_host_gamma_ready``
+     - in
+     - 1
+     - the shadow write is taken in this cycle
+   * - ``host_pixel_gamma_arm_write``, ``host_pixel_gamma_arm``, ``pixel_host_gamma_armed``,
+       ``pixel_host_gamma_bank``, ``pixel_host_gamma_swap``, ``host_pixel_chroma_down``,
+       ``host_pixel_chroma_up``, ``host_pixel_line_width``
+     - out, in
+     - as in :doc:`pixel`
+     - ``GAMMA_CTRL``, ``GAMMA_STATUS`` and the chroma registers
+   * - ``host_dmem_req_valid``, ``host_dmem_req``, ``dmem_host_req_ready``, ``dmem_host_rsp_valid``,
+       ``dmem_host_rsp``
+     - out, in
+     - 1, ``mem_req_t``, 1, 1, ``mem_rsp_t``
+     - data-memory window and atomic aliases, one word request at a time
+   * - ``host_dma_start``, ``host_dma_command``
+     - out
+     - 1, ``dma_command_t``
+     - start pulse in the cycle ``bvalid`` of the ``DMA_CTRL`` write rises, with the channel registers
+   * - ``host_dma_core_halted``
+     - out
+     - 1
+     - ``STATUS.HALTED`` with the core out of its soft reset and no run pulse
+   * - ``dma_host_busy``, ``dma_host_draining``
+     - in
+     - 1, 1
+     - ``DMA_STATUS.BUSY`` and ``STATUS[3]``
+   * - ``dma_host_finish``, ``dma_host_result``
+     - in
+     - 1, ``dma_result_t``
+     - end of a transfer, captured into ``DMA_STATUS`` and ``DMA_ERROR_ADDR``
+   * - ``dma_host_imem_write``, ``dma_host_imem_address``, ``dma_host_imem_wdata``, ``host_dma_imem_ready``
+     - in, out
+     - 1, ``PC_BITS``, ``BUNDLE_BITS``, 1
+     - DMA bundle write, taken in a cycle with both high and refused for at most one cycle
+   * - ``dma_host_gamma_write``, ``dma_host_gamma_address``, ``dma_host_gamma_wdata``, ``host_dma_gamma_ready``
+     - in, out
+     - 1, 9, 32, 1
+     - DMA shadow write, taken into the shadow write register in a cycle with both high
+
+``fbd_dma``
+~~~~~~~~~~~
+
+The DMA engine is described in :doc:`dma`. It uses ``system_rst_n``, and signals ``m_axi_*`` are as at the
+top. Every output toward the host and the data memory is held unchanged while its valid is high and its ready
+low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``host_dma_start``
+     - in
+     - 1
+     - one-cycle pulse of a ``DMA_CTRL`` write with ``START`` set
+   * - ``host_dma_command``
+     - in
+     - ``dma_command_t``
+     - ``DMA_SRC``, ``DMA_DST``, ``DMA_LENGTH`` and ``DIRECTION``, valid with ``host_dma_start``
+   * - ``host_dma_reset``
+     - in
+     - 1
+     - ``CTRL.DMA_RESET``
+   * - ``host_dma_core_halted``
+     - in
+     - 1
+     - ``STATUS.HALTED``
+   * - ``dma_host_busy``
+     - out
+     - 1
+     - ``DMA_STATUS.BUSY``, from the cycle after an accepted start to the cycle after the finish pulse or the
+       end of the drain
+   * - ``dma_host_draining``
+     - out
+     - 1
+     - a soft reset drain runs, shown in ``STATUS[3]``
+   * - ``dma_host_finish``, ``dma_host_result``
+     - out
+     - 1, ``dma_result_t``
+     - one-cycle pulse at the end of a transfer, never after a drain, with the outcome (kind ``NONE`` means done)
+   * - ``dma_host_imem_write``, ``dma_host_imem_address``, ``dma_host_imem_wdata``
+     - out
+     - 1, ``PC_BITS``, ``BUNDLE_BITS``
+     - instruction memory write of one bundle
+   * - ``host_dma_imem_ready``
+     - in
+     - 1
+     - the write is taken in this cycle
+   * - ``dma_host_gamma_write``, ``dma_host_gamma_address``, ``dma_host_gamma_wdata``
+     - out
+     - 1, 9, 32
+     - shadow bank write, address ``{table, segment}`` as in the pixel slot's host port
+   * - ``host_dma_gamma_ready``
+     - in
+     - 1
+     - the write is taken in this cycle
+   * - ``dma_dmem_req_valid``, ``dma_dmem_req``
+     - out
+     - 1, ``mem_req_t``
+     - ``MEM_BEAT`` read or write request to the arbiter's DMA port
+   * - ``dmem_dma_req_ready``
+     - in
+     - 1
+     - the arbiter holds no DMA request and the DMA engine is not in its soft reset
+   * - ``dmem_dma_rsp_valid``, ``dmem_dma_rsp``
+     - in
+     - 1, ``mem_rsp_t``
+     - response, read data in ``rdata[127:0]``
+
+Clock gating
+------------
+
+Every datapath register group that shares one enable is clocked through its own ``fbd_clock_gate``, whose enable
+is the group's flop enable. The flops keep that enable in their own logic as well, so a gate only stops the clock
+and never changes a value. Valid bits, sequencer state, counters and groups of a few bits stay on ``clk``. While the
+core waits in ``wfl`` or ``wff``, or is halted, no slot issues, so every gate of the three slots, the vector
+register file and the window is closed. The input ring and the data-memory ports are clocked only for the beats and
+requests that arrive. ``test_enable`` is
+tied low, because the block has no scan. Gate instances are named ``u_clock_gate_<group>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Gated group
+     - Gates at the default size
+     - Enable
+   * - ``fbd_vector``
+     - operand registers (outer pair, ``va``, ``vb``, ``vc``)
+     - 4
+     - operand load of that term in the issuing bundle
+   * - ``fbd_vector``
+     - stage 1 coefficient and control, ALU control
+     - 2
+     - a dot product or vector ALU instruction issues
+   * - ``fbd_vector``
+     - products (stage 2), reduction (stage 3), rounding (stage 4)
+     - 3
+     - the stage loads
+   * - ``fbd_vector``
+     - accumulators, one gate each
+     - 4
+     - the accumulator is written
+   * - ``fbd_vrf``
+     - vector registers, one gate each
+     - 32
+     - any write port names the register
+   * - ``fbd_window``
+     - hold entries, incoming row register, window row cells
+     - 2 + 1 + ``WIN_ROWS``
+     - hold capture of that entry, an accepted advance that writes a new row, a window shift
+   * - ``fbd_scalar_regfile``
+     - scalar registers, one gate each
+     - 16
+     - either write port selects the register
+   * - ``fbd_gamma``
+     - issue registers, hold points and rows, product, result
+     - 11
+     - a ``gamma`` issues, the read or capture of that hold entry and half, the multiply stage, the add stage
+   * - ``fbd_chroma_down``
+     - filter state and coefficients, product and sum
+     - 2
+     - a ``down`` issues, the multiply stage advances
+   * - ``fbd_chroma_up``
+     - filter state per component, issue registers, product and sum
+     - 4
+     - an ``up`` of that component issues, an ``up`` issues, the multiply stage advances
+   * - ``fbd_pixel``
+     - pack result
+     - 1
+     - a pack issues
+   * - ``fbd_unpacker``
+     - input group ring, one gate per beat slot
+     - 48
+     - the beat is captured into that slot
+   * - ``fbd_dmem_port`` (three ports)
+     - request, data and old word of each port
+     - 9
+     - the request is taken, the data is loaded or the atomic's modify step runs
+
+The bound checkers assert for every group that it does not change while its enable is low and that it takes its
+next value when the enable is high. A gate whose enable were stuck high, or open on extra cycles, would not change
+any value, so only a power measurement can see it.
 
 Trace
 -----

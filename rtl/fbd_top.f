@@ -1,5 +1,6 @@
 rtl/fbd_pkg.sv
 rtl/dmem/fbd_dmem_pkg.sv
+rtl/dma/fbd_dma_pkg.sv
 rtl/pixel/fbd_pixel_pkg.sv
 rtl/core/fbd_scalar_pkg.sv
 rtl/common/fbd_clock_gate.sv
@@ -37,6 +38,11 @@ rtl/dmem/fbd_dmem.sv
 rtl/stream/fbd_unpacker.sv
 rtl/stream/fbd_stream_in.sv
 rtl/stream/fbd_stream_out.sv
+rtl/dma/fbd_dma_buffer.sv
+rtl/dma/fbd_dma_reader.sv
+rtl/dma/fbd_dma_writer.sv
+rtl/dma/fbd_dma_target.sv
+rtl/dma/fbd_dma.sv
 rtl/host/fbd_axil_slave.sv
 rtl/host/fbd_host_regs.sv
 rtl/host/fbd_host_imem.sv

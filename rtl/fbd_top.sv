@@ -174,6 +174,23 @@ module fbd_top
   logic host_dmem_dma_reset;
   logic dmem_host_core_idle;
 
+  // dma channel
+  logic host_dma_start;
+  dma_command_t host_dma_command;
+  logic host_dma_core_halted;
+  logic dma_host_busy;
+  logic dma_host_draining;
+  logic dma_host_finish;
+  dma_result_t dma_host_result;
+  logic dma_host_imem_write;
+  logic [PC_BITS-1:0] dma_host_imem_address;
+  logic [BUNDLE_BITS-1:0] dma_host_imem_wdata;
+  logic host_dma_imem_ready;
+  logic dma_host_gamma_write;
+  logic [8:0] dma_host_gamma_address;
+  logic [31:0] dma_host_gamma_wdata;
+  logic host_dma_gamma_ready;
+
   // trace nets for the testbench
   // The bound trace probe is their only reader, so synthesis removes them.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -307,7 +324,22 @@ module fbd_top
       .host_dmem_req               (host_dmem_req),
       .dmem_host_req_ready         (dmem_host_req_ready),
       .dmem_host_rsp_valid         (dmem_host_rsp_valid),
-      .dmem_host_rsp               (dmem_host_rsp)
+      .dmem_host_rsp               (dmem_host_rsp),
+      .host_dma_start              (host_dma_start),
+      .host_dma_command            (host_dma_command),
+      .host_dma_core_halted        (host_dma_core_halted),
+      .dma_host_busy               (dma_host_busy),
+      .dma_host_draining           (dma_host_draining),
+      .dma_host_finish             (dma_host_finish),
+      .dma_host_result             (dma_host_result),
+      .dma_host_imem_write         (dma_host_imem_write),
+      .dma_host_imem_address       (dma_host_imem_address),
+      .dma_host_imem_wdata         (dma_host_imem_wdata),
+      .host_dma_imem_ready         (host_dma_imem_ready),
+      .dma_host_gamma_write        (dma_host_gamma_write),
+      .dma_host_gamma_address      (dma_host_gamma_address),
+      .dma_host_gamma_wdata        (dma_host_gamma_wdata),
+      .host_dma_gamma_ready        (host_dma_gamma_ready)
   );
 
   // core
@@ -426,9 +458,61 @@ module fbd_top
       .dmem_host_core_idle  (dmem_host_core_idle)
   );
 
-  // dma port idle until the dma engine is built
-  assign dma_dmem_req_valid = 1'b0;
-  assign dma_dmem_req = '0;
+  // dma engine
+  fbd_dma u_dma (
+      .clk                   (clk),
+      .rst_n                 (system_rst_n),
+      .host_dma_start        (host_dma_start),
+      .host_dma_command      (host_dma_command),
+      .host_dma_reset        (host_dma_reset),
+      .host_dma_core_halted  (host_dma_core_halted),
+      .dma_host_busy         (dma_host_busy),
+      .dma_host_draining     (dma_host_draining),
+      .dma_host_finish       (dma_host_finish),
+      .dma_host_result       (dma_host_result),
+      .dma_host_imem_write   (dma_host_imem_write),
+      .dma_host_imem_address (dma_host_imem_address),
+      .dma_host_imem_wdata   (dma_host_imem_wdata),
+      .host_dma_imem_ready   (host_dma_imem_ready),
+      .dma_host_gamma_write  (dma_host_gamma_write),
+      .dma_host_gamma_address(dma_host_gamma_address),
+      .dma_host_gamma_wdata  (dma_host_gamma_wdata),
+      .host_dma_gamma_ready  (host_dma_gamma_ready),
+      .dma_dmem_req_valid    (dma_dmem_req_valid),
+      .dma_dmem_req          (dma_dmem_req),
+      .dmem_dma_req_ready    (dmem_dma_req_ready),
+      .dmem_dma_rsp_valid    (dmem_dma_rsp_valid),
+      .dmem_dma_rsp          (dmem_dma_rsp),
+      .m_axi_awid            (m_axi_awid),
+      .m_axi_awaddr          (m_axi_awaddr),
+      .m_axi_awlen           (m_axi_awlen),
+      .m_axi_awsize          (m_axi_awsize),
+      .m_axi_awburst         (m_axi_awburst),
+      .m_axi_awvalid         (m_axi_awvalid),
+      .m_axi_awready         (m_axi_awready),
+      .m_axi_wdata           (m_axi_wdata),
+      .m_axi_wstrb           (m_axi_wstrb),
+      .m_axi_wlast           (m_axi_wlast),
+      .m_axi_wvalid          (m_axi_wvalid),
+      .m_axi_wready          (m_axi_wready),
+      .m_axi_bid             (m_axi_bid),
+      .m_axi_bresp           (m_axi_bresp),
+      .m_axi_bvalid          (m_axi_bvalid),
+      .m_axi_bready          (m_axi_bready),
+      .m_axi_arid            (m_axi_arid),
+      .m_axi_araddr          (m_axi_araddr),
+      .m_axi_arlen           (m_axi_arlen),
+      .m_axi_arsize          (m_axi_arsize),
+      .m_axi_arburst         (m_axi_arburst),
+      .m_axi_arvalid         (m_axi_arvalid),
+      .m_axi_arready         (m_axi_arready),
+      .m_axi_rid             (m_axi_rid),
+      .m_axi_rdata           (m_axi_rdata),
+      .m_axi_rresp           (m_axi_rresp),
+      .m_axi_rlast           (m_axi_rlast),
+      .m_axi_rvalid          (m_axi_rvalid),
+      .m_axi_rready          (m_axi_rready)
+  );
 
   // streams
   fbd_stream_in #(
@@ -474,44 +558,5 @@ module fbd_top
       .stream_out_scalar_push_ready(stream_out_scalar_push_ready),
       .stream_out_host_fifo_count  (stream_out_host_fifo_count)
   );
-
-  // inputs of units not in this release
-  logic unused_inputs;
-  assign unused_inputs = ^{
-    m_axi_awready,
-    m_axi_wready,
-    m_axi_bid,
-    m_axi_bresp,
-    m_axi_bvalid,
-    m_axi_arready,
-    m_axi_rid,
-    m_axi_rdata,
-    m_axi_rresp,
-    m_axi_rlast,
-    m_axi_rvalid,
-    dmem_dma_req_ready,
-    dmem_dma_rsp_valid,
-    dmem_dma_rsp
-  };
-
-  // system memory master idle until the dma engine is built
-  assign m_axi_awid = '0;
-  assign m_axi_awaddr = '0;
-  assign m_axi_awlen = '0;
-  assign m_axi_awsize = '0;
-  assign m_axi_awburst = '0;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata = '0;
-  assign m_axi_wstrb = '0;
-  assign m_axi_wlast = 1'b0;
-  assign m_axi_wvalid = 1'b0;
-  assign m_axi_bready = 1'b1;
-  assign m_axi_arid = '0;
-  assign m_axi_araddr = '0;
-  assign m_axi_arlen = '0;
-  assign m_axi_arsize = '0;
-  assign m_axi_arburst = '0;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready = 1'b1;
 
 endmodule

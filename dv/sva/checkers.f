@@ -6,6 +6,9 @@ dv/sva/fbd_window_checker.sv
 dv/sva/fbd_pixel_checker.sv
 dv/sva/fbd_axis_checker.sv
 dv/sva/fbd_axil_checker.sv
+dv/sva/fbd_host_checker.sv
 dv/sva/fbd_stream_in_checker.sv
 dv/sva/fbd_dmem_checker.sv
 dv/sva/fbd_top_checker.sv
+dv/sva/fbd_axi_master_checker.sv
+dv/sva/fbd_dma_checker.sv
