@@ -3,14 +3,18 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
+#include <memory>
 #include <string>
 #include <unordered_map>
+#include <utility>
 #include <vector>
 
 namespace fbd {
 namespace tb {
 
 class Bench;
+struct HostOp;
 
 constexpr int AXI_BEAT_BYTES = 16;
 constexpr int AXI_BEAT_SIZE = 4;
@@ -19,14 +23,66 @@ constexpr int AXI_RESP_OKAY = 0;
 constexpr int AXI_RESP_SLVERR = 2;
 constexpr int AXI_RESP_DECERR = 3;
 
+// rready and bready rise in this cycle after the first cycle with rst_n high
+constexpr int AXI_READY_DELAY = 3;
+
+// dma channel registers and fields
+constexpr uint32_t CSR_DMA_SRC = 0x080;
+constexpr uint32_t CSR_DMA_DST = 0x084;
+constexpr uint32_t CSR_DMA_LENGTH = 0x088;
+constexpr uint32_t CSR_DMA_CTRL = 0x08c;
+constexpr uint32_t CSR_DMA_STATUS = 0x090;
+constexpr uint32_t CSR_DMA_ERROR_ADDR = 0x094;
+
+constexpr int DMA_TO_IMEM = 0;
+constexpr int DMA_TO_DMEM = 1;
+constexpr int DMA_TO_GAMMA = 2;
+constexpr int DMA_FROM_DMEM = 3;
+
+constexpr uint32_t DMA_START = 1u << 0;
+constexpr uint32_t DMA_BUSY = 1u << 0;
+constexpr uint32_t DMA_DONE = 1u << 1;
+constexpr uint32_t DMA_ERROR = 1u << 2;
+constexpr uint32_t DMA_ERROR_WRITE = 1u << 3;
+constexpr uint32_t DMA_KIND_RESPONSE = 1u << 4;
+constexpr uint32_t DMA_KIND_HALT = 2u << 4;
+constexpr uint32_t DMA_KIND_RANGE = 3u << 4;
+constexpr uint32_t DMA_LENGTH_MASK = 0x1fffff;
+
+constexpr int DMA_MAX_BURST = 16;
+constexpr int DMA_MAX_READS = 4;
+constexpr int DMA_MAX_WRITES = 4;
+
+constexpr uint32_t IMEM_BYTES = 0x8000;
+constexpr uint32_t GAMMA_WINDOW_BYTES = 0x800;
+
+inline uint32_t dma_ctrl(int direction) { return DMA_START | (static_cast<uint32_t>(direction & 3) << 1); }
+
+struct DmaCommand {
+  uint32_t source = 0;
+  uint32_t destination = 0;
+  uint32_t length = 0;
+  int direction = DMA_TO_DMEM;
+};
+
+// address and beat count of each burst the engine must issue for a transfer
+std::vector<std::pair<uint32_t, int>> dma_bursts(uint32_t address, uint32_t beats);
+
 struct AxiBurst {
   bool write = false;
   uint32_t address = 0;
   int length = 0;
   int id = 0;
   int response = AXI_RESP_OKAY;
+  uint64_t offer_cycle = 0;
   uint64_t accept_cycle = 0;
   uint64_t finish_cycle = 0;
+};
+
+struct AxiWriteBeat {
+  uint16_t strobe = 0;
+  uint64_t offer_cycle = 0;
+  uint64_t accept_cycle = 0;
 };
 
 struct AxiCounters {
@@ -60,9 +116,12 @@ class AxiMemory {
   void set_timing(const Timing &timing) { timing_ = timing; }
   const Timing &timing() const { return timing_; }
 
-  // With idle expected, any valid on AR, AW or W and any low rready or bready out of reset fail the test.
+  // With idle expected, any valid on AR, AW or W fails the test.
   void set_expect_idle(bool idle) { expect_idle_ = idle; }
-  void set_max_burst(int beats) { max_burst_ = beats; }
+  // W beats with wstrb zero are legal only while the DMA soft reset or its drain may be running
+  void set_drain(bool drain) { drain_ = drain; }
+  // no R beat is offered before this cycle
+  void hold_reads_until(uint64_t cycle) { read_hold_ = cycle; }
 
   // beats whose address lies in [first, last) answer with response; 0 as last clears the window
   void set_error_window(uint32_t first, uint32_t last, int response, bool reads, bool writes);
@@ -76,10 +135,15 @@ class AxiMemory {
 
   const AxiCounters &counters() const { return counters_; }
   const std::vector<AxiBurst> &bursts() const { return bursts_; }
+  const std::vector<AxiWriteBeat> &write_beats() const { return write_beats_; }
   void clear_counters();
   bool idle() const;
+  // an AR, AW or W is offered and not yet taken
+  bool offering() const { return ar_held_.valid || aw_held_.valid || w_held_.valid; }
   // first failing beat address answered, all ones when none
   uint32_t first_error_address() const { return first_error_address_; }
+  // cycle of the first error response handshake, 0 when none
+  uint64_t first_error_cycle() const { return first_error_cycle_; }
 
   void drive();
   void sample();
@@ -102,7 +166,6 @@ class AxiMemory {
   };
 
   struct WriteBurst {
-    bool has_address = false;
     size_t record = 0;
     uint32_t address = 0;
     int length = 0;
@@ -138,9 +201,8 @@ class AxiMemory {
   int response_for(uint32_t address, bool write) const;
   void check_request(const Request &request, bool write);
   void check_held(const char *channel, bool was_waiting, bool unchanged, bool valid);
+  void check_ready(bool rready, bool bready);
   void attach_beat(const WriteBeat &beat);
-  void attach_address(size_t record, const Request &request);
-  void check_beats(WriteBurst &burst);
   void complete_writes();
   void reset_state();
   void fail(const std::string &message);
@@ -149,7 +211,8 @@ class AxiMemory {
   Bench &bench_;
   Timing timing_;
   bool expect_idle_ = true;
-  int max_burst_ = 16;
+  bool drain_ = false;
+  uint64_t read_hold_ = 0;
 
   uint32_t error_first_ = 0;
   uint32_t error_last_ = 0;
@@ -157,12 +220,14 @@ class AxiMemory {
   bool error_reads_ = false;
   bool error_writes_ = false;
   uint32_t first_error_address_ = 0xffffffffu;
+  uint64_t first_error_cycle_ = 0;
 
   std::unordered_map<uint32_t, std::array<uint8_t, AXI_BEAT_BYTES>> beats_;
   std::deque<ReadBurst> reads_;
   std::deque<WriteBurst> writes_;
   std::deque<Response> responses_;
   std::vector<AxiBurst> bursts_;
+  std::vector<AxiWriteBeat> write_beats_;
   AxiCounters counters_;
 
   bool aw_ready_ = false;
@@ -189,7 +254,59 @@ class AxiMemory {
   Request aw_held_;
   Request ar_held_;
   DataBeat w_held_;
+  uint64_t aw_offer_ = 0;
+  uint64_t ar_offer_ = 0;
+  uint64_t w_offer_ = 0;
   bool in_reset_ = true;
+  uint64_t out_of_reset_ = 0;
+};
+
+// Random transfers into and out of data-memory ranges that only this generator touches, one at a time, started
+// by the host. A shadow of those ranges gives the expected contents on both sides.
+class DmaTraffic {
+ public:
+  DmaTraffic(Bench &bench, uint32_t system_base);
+
+  // beat-aligned data-memory byte range [first, last)
+  void own(uint32_t first, uint32_t last);
+  void set_directions(bool into, bool out_of);
+  void set_max_beats(int beats) { max_beats_ = beats; }
+  // fills the owned ranges by DMA and waits for it
+  void initialize();
+  void start(int percent);
+  void stop();
+  // host reads of every owned word against the shadow
+  void verify();
+
+  size_t transfers() const { return transfers_; }
+  uint64_t beats() const { return beats_; }
+  std::string summary() const;
+
+ private:
+  enum class State { Idle, Starting, Polling };
+
+  DmaCommand pick();
+  void tick();
+  void launch(const DmaCommand &command);
+  void finish(uint32_t status);
+
+  Bench &bench_;
+  uint32_t system_base_;
+  std::vector<std::pair<uint32_t, uint32_t>> ranges_;
+  std::unordered_map<uint32_t, uint8_t> shadow_;
+  bool into_ = true;
+  bool out_of_ = true;
+  int max_beats_ = 24;
+  int percent_ = 0;
+  State state_ = State::Idle;
+  DmaCommand command_;
+  std::shared_ptr<HostOp> op_;
+  std::function<void()> previous_tick_;
+  bool running_ = false;
+  size_t transfers_ = 0;
+  uint64_t beats_ = 0;
+  uint64_t busy_cycles_ = 0;
+  uint64_t started_ = 0;
 };
 
 }  // namespace tb

@@ -53,6 +53,43 @@ std::vector<std::pair<uint32_t, uint32_t>> small_stream_setup(Bench &bench) {
   return {{CSR_IN_FORMAT, 1}, {CSR_LINE_WIDTH, lanes}, {CSR_OUT_WIDTH, lanes}, {CSR_WFL_THRESHOLD, 0}};
 }
 
+// the DMA channel registers as the register table gives them, with no transfer started
+class DmaRegisters {
+ public:
+  static bool holds(uint32_t offset) { return offset >= tb::CSR_DMA_SRC && offset <= tb::CSR_DMA_ERROR_ADDR; }
+
+  uint32_t read(uint32_t offset) const {
+    switch (offset) {
+      case tb::CSR_DMA_SRC: return source_;
+      case tb::CSR_DMA_DST: return destination_;
+      case tb::CSR_DMA_LENGTH: return length_;
+      case tb::CSR_DMA_CTRL: return control_;
+      default: return 0;
+    }
+  }
+
+  // false where the write answers SLVERR
+  bool write(uint32_t offset, uint32_t value, uint8_t strobe) {
+    uint32_t mask = 0;
+    for (int k = 0; k < 4; ++k)
+      if (strobe & (1u << k)) mask |= 0xffu << (8 * k);
+    auto merge = [&](uint32_t &reg, uint32_t field) { reg = ((reg & ~mask) | (value & mask)) & field; };
+    switch (offset) {
+      case tb::CSR_DMA_SRC: merge(source_, 0xffffffffu); return true;
+      case tb::CSR_DMA_DST: merge(destination_, 0xffffffffu); return true;
+      case tb::CSR_DMA_LENGTH: merge(length_, tb::DMA_LENGTH_MASK); return true;
+      case tb::CSR_DMA_CTRL: merge(control_, 0x6); return true;
+      default: return false;
+    }
+  }
+
+ private:
+  uint32_t source_ = 0;
+  uint32_t destination_ = 0;
+  uint32_t length_ = 0;
+  uint32_t control_ = 0;
+};
+
 // one frame line of MAX_LINE pixels through pop, subtract and push, under the reset values of the stream registers
 Program full_line_program(int words) {
   Program program;
@@ -321,22 +358,29 @@ TOP_TEST(core_reset_first_access) {
   tb::run_and_compare(bench, scenario);
 }
 
-// reset values, read-only and unmapped offsets, byte strobes, against the model
+// reset values, read-only and unmapped offsets, byte strobes, against the model and the DMA register table
 TOP_TEST(register_access) {
   const tb::BuildConfig &config = bench.config();
   Model model(model_config(config));
+  DmaRegisters dma;
 
   auto check_read = [&](uint32_t offset) {
-    uint32_t expected = model.host_read(offset);
-    Response response = model.host_error() ? Response::SlvErr : Response::Okay;
+    bool channel = DmaRegisters::holds(offset);
+    uint32_t expected = channel ? dma.read(offset) : model.host_read(offset);
+    Response response = !channel && model.host_error() ? Response::SlvErr : Response::Okay;
     uint32_t seen = bench.host.read(offset, response);
     if (offset == CSR_CYCLE_LO || offset == CSR_STREAM_STATUS) return;
     expect_value(bench, "read of " + hex(offset), expected, seen);
   };
   auto check_write = [&](uint32_t offset, uint32_t value, uint8_t strobe) {
-    model.host_write(offset, value, strobe);
-    Response response = model.host_error() ? Response::SlvErr : Response::Okay;
-    bench.host.write(offset, value, response, strobe);
+    bool error = false;
+    if (DmaRegisters::holds(offset)) {
+      error = !dma.write(offset, value, strobe);
+    } else {
+      model.host_write(offset, value, strobe);
+      error = model.host_error();
+    }
+    bench.host.write(offset, value, error ? Response::SlvErr : Response::Okay, strobe);
   };
 
   for (uint32_t offset = 0; offset < 0x100; offset += 4) check_read(offset);
@@ -357,13 +401,17 @@ TOP_TEST(register_access) {
   for (uint32_t offset : {0x3f000u, 0x3f004u, 0x3fffcu}) check_read(offset);
   for (uint32_t offset : {0x50000u, 0x507fcu}) check_read(offset);
 
-  const uint32_t writable[] = {CSR_START_PC,   CSR_IRQ_ENABLE, CSR_SCRATCH,  CSR_IN_FORMAT,
-                               CSR_LINE_WIDTH, CSR_WFL_THRESHOLD, CSR_OUT_WIDTH, CSR_MOD_BASE,
-                               CSR_MOD_SIZE,   CSR_ERROR_STATUS, CSR_IRQ_STATUS, CSR_HOST_FAA_ADDEND};
+  // START stays clear in DMA_CTRL, so no transfer runs on the random channel registers
+  const uint32_t writable[] = {CSR_START_PC,      CSR_IRQ_ENABLE,   CSR_SCRATCH,    CSR_IN_FORMAT,
+                               CSR_LINE_WIDTH,    CSR_WFL_THRESHOLD, CSR_OUT_WIDTH,  CSR_MOD_BASE,
+                               CSR_MOD_SIZE,      CSR_ERROR_STATUS, CSR_IRQ_STATUS, CSR_HOST_FAA_ADDEND,
+                               tb::CSR_DMA_SRC,   tb::CSR_DMA_DST,  tb::CSR_DMA_LENGTH, tb::CSR_DMA_CTRL};
   for (int round = 0; round < 4; ++round) {
     for (uint32_t offset : writable) {
       uint8_t strobe = round == 0 ? 0xf : static_cast<uint8_t>(bench.random(16));
-      check_write(offset, static_cast<uint32_t>(bench.rng()()), strobe);
+      uint32_t value = static_cast<uint32_t>(bench.rng()());
+      if (offset == tb::CSR_DMA_CTRL) value &= ~tb::DMA_START;
+      check_write(offset, value, strobe);
       check_read(offset);
     }
     for (int index = 0; index < 24; ++index) {
@@ -375,12 +423,26 @@ TOP_TEST(register_access) {
 
   // read-only and unmapped writes leave everything unchanged
   for (uint32_t offset : {CSR_ID, CSR_PARAMS, CSR_STATUS, CSR_PC, CSR_CAUSE, CSR_ERROR_PC, CSR_CYCLE_LO,
-                          CSR_CYCLE_HI, CSR_LINE_CYCLES, CSR_STREAM_STATUS, 0x03cu, 0x080u, 0x0c0u, 0x0e0u,
-                          0x0f4u, 0x600u, 0x40000u, 0x41ffcu, 0x50000u})
+                          CSR_CYCLE_HI, CSR_LINE_CYCLES, CSR_STREAM_STATUS, 0x03cu, tb::CSR_DMA_STATUS,
+                          tb::CSR_DMA_ERROR_ADDR, 0x098u, 0x0c0u, 0x0e0u, 0x0f4u, 0x600u, 0x40000u, 0x41ffcu, 0x50000u})
     check_write(offset, 0xffffffff, 0xf);
   check_read(0x3f000);
   check_read(0x3fffc);
   for (uint32_t offset = 0; offset < 0x60; offset += 4) check_read(offset);
+  for (uint32_t offset = 0x080; offset < 0x0a0; offset += 4) check_read(offset);
+
+  // a START of zero beats inside the data memory ends as done with no traffic and keeps the channel registers
+  check_write(tb::CSR_DMA_DST, 0x0001fff0, 0xf);
+  check_write(tb::CSR_DMA_LENGTH, 0x0000000f, 0xf);
+  check_write(CSR_IRQ_STATUS, 0xff, 0xf);
+  check_write(tb::CSR_DMA_CTRL, tb::dma_ctrl(tb::DMA_TO_DMEM), 0xf);
+  bench.tick(10);
+  expect_value(bench, "DMA_STATUS after a START of zero beats", tb::DMA_DONE, bench.host.read(tb::CSR_DMA_STATUS));
+  uint32_t irq = bench.host.read(CSR_IRQ_STATUS);
+  if ((irq & (3u << IRQ_DMA_DONE)) != (1u << IRQ_DMA_DONE))
+    bench.fail("IRQ_STATUS after a START of zero beats is " + hex(irq) + ", DMA_DONE alone expected");
+  for (uint32_t offset = 0x080; offset < 0x090; offset += 4) check_read(offset);
+  expect_value(bench, "DMA_ERROR_ADDR", 0, bench.host.read(tb::CSR_DMA_ERROR_ADDR));
 
   // CYCLE_HI holds what the last CYCLE_LO read latched
   bench.host.read(CSR_CYCLE_LO);

@@ -397,10 +397,6 @@ std::vector<PassCount> pass_counts(const tb::Observed &observed, const std::vect
 
 void refline(Bench &bench, const Run &run, const std::string &name) {
   const tb::BuildConfig &config = bench.config();
-  if (run.dma_traffic) {
-    bench.fail("DMA traffic needs the DMA engine and a DMA traffic generator in the harness, and neither is built");
-    return;
-  }
   if (run.width > config.max_line) {
     bench.fail("line width " + std::to_string(run.width) + " exceeds MAX_LINE of this build");
     return;
@@ -498,17 +494,30 @@ void refline(Bench &bench, const Run &run, const std::string &name) {
   for (uint32_t k = 0; k < 8; ++k) sync.push_back(SYNC_BASE + 0x200 + 4 * k);
   traffic.own(plain, sync);
   traffic.initialize();
-  scenario.launch = [&traffic](Bench &b) {
+  // DMA beats into data memory above the largest ring, in plain rows and in the window
+  tb::DmaTraffic dma(bench, 0x60000000u);
+  dma.own(0x12000, 0x12800);
+  dma.own(SYNC_BASE + 0x800, SYNC_BASE + 0xa00);
+  dma.set_directions(true, false);
+  if (run.dma_traffic && !tb::model_only) dma.initialize();
+  scenario.launch = [&traffic, &dma, &run](Bench &b) {
     traffic.start(100);
+    if (run.dma_traffic) dma.start(100);
     b.start(0);
   };
 
   bool same = false;
   tb::Observed observed = tb::run_and_compare_observed(bench, scenario, &same);
+  if (run.dma_traffic && !tb::model_only) dma.stop();
   traffic.stop();
   if (tb::model_only) return;
   bench.note(traffic.summary());
   if (traffic.atomics() == 0) bench.fail("no host atomic was sent during the line program");
+  if (run.dma_traffic) {
+    dma.verify();
+    bench.note(dma.summary());
+    if (dma.transfers() == 0) bench.fail("no DMA transfer ran during the frame");
+  }
 
   // cycles from each wfl release to the end of its pass, and the register against them
   std::vector<PassCount> counts = pass_counts(observed, copies);
@@ -569,6 +578,8 @@ void refline(Bench &bench, const Run &run, const std::string &name) {
   if (waits.count[tb::DMEM_CORE][tb::DMEM_READ] == 0 || waits.count[tb::DMEM_CORE][tb::DMEM_WRITE] == 0)
     bench.fail("the wait probe saw no load or no store of the core");
   if (waits.count[tb::DMEM_HOST][tb::DMEM_ATOMIC] == 0) bench.fail("the wait probe saw no host atomic");
+  if (run.dma_traffic && waits.count[tb::DMEM_DMA][tb::DMEM_WRITE] == 0)
+    bench.fail("the wait probe saw no DMA write");
 
   char label[32];
   std::snprintf(label, sizeof label, "l%dr%dm%d", config.lanes, config.win_rows, config.max_line);

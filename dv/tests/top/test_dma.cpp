@@ -1,0 +1,876 @@
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <sstream>
+
+#include "top_tests.h"
+
+namespace fbd {
+namespace top {
+
+namespace {
+
+constexpr uint32_t GAMMA_CTRL = 0x0c0;
+constexpr uint32_t GAMMA_ZERO = 0x0c8;
+constexpr uint32_t CHROMA_DOWN = 0x0e0;
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+void expect_value(Bench &bench, const std::string &what, uint32_t expected, uint32_t seen) {
+  if (expected != seen) bench.fail(what + ": expected " + hex(expected) + ", seen " + hex(seen));
+}
+
+// channel access through the host port
+
+void program_dma(Bench &bench, const tb::DmaCommand &command) {
+  bench.host.write(tb::CSR_DMA_SRC, command.source);
+  bench.host.write(tb::CSR_DMA_DST, command.destination);
+  bench.host.write(tb::CSR_DMA_LENGTH, command.length);
+}
+
+void start_dma(Bench &bench, const tb::DmaCommand &command) {
+  program_dma(bench, command);
+  bench.host.write(tb::CSR_DMA_CTRL, tb::dma_ctrl(command.direction));
+}
+
+uint32_t wait_dma(Bench &bench, uint64_t limit = 100000) {
+  uint32_t status = 0;
+  bench.tick_until(
+      [&] {
+        status = bench.host.read(tb::CSR_DMA_STATUS);
+        return !(status & tb::DMA_BUSY);
+      },
+      limit, "the end of a DMA transfer");
+  return status;
+}
+
+// end of a transfer with its interrupt and error bits, which are then cleared
+void expect_end(Bench &bench, const std::string &what, uint32_t status, uint32_t expected_status) {
+  expect_value(bench, what + ": DMA_STATUS", expected_status, status);
+  bool error = expected_status & tb::DMA_ERROR;
+  uint32_t irq = bench.host.read(CSR_IRQ_STATUS) & (3u << IRQ_DMA_DONE);
+  expect_value(bench, what + ": IRQ_STATUS DMA bits", error ? 1u << IRQ_DMA_ERROR : 1u << IRQ_DMA_DONE, irq);
+  bool response = (expected_status & (3u << 4)) == tb::DMA_KIND_RESPONSE;
+  uint32_t errors = bench.host.read(CSR_ERROR_STATUS) & (1u << ERROR_DMA_RESPONSE);
+  expect_value(bench, what + ": ERROR_STATUS.DMA_RESPONSE", response ? 1u << ERROR_DMA_RESPONSE : 0, errors);
+  bench.host.write(CSR_IRQ_STATUS, 3u << IRQ_DMA_DONE);
+  bench.host.write(CSR_ERROR_STATUS, 1u << ERROR_DMA_RESPONSE);
+}
+
+uint32_t run_dma(Bench &bench, const tb::DmaCommand &command, uint64_t limit = 100000) {
+  start_dma(bench, command);
+  return wait_dma(bench, limit);
+}
+
+// data memory through the host window
+
+void write_dmem(Bench &bench, uint32_t address, const std::vector<uint8_t> &bytes) {
+  for (size_t index = 0; index < bytes.size(); index += 4) {
+    uint32_t word = 0;
+    for (size_t k = 0; k < 4; ++k) word |= static_cast<uint32_t>(bytes[index + k]) << (8 * k);
+    bench.host.post_write(HOST_DMEM_BASE + address + static_cast<uint32_t>(index), word);
+  }
+  bench.tick_until([&] { return bench.host.idle(); }, 40 * bytes.size() + 2000, "data-memory writes");
+}
+
+std::vector<uint8_t> read_dmem(Bench &bench, uint32_t address, size_t count) {
+  std::vector<tb::HostOpPtr> reads;
+  for (size_t index = 0; index < count; index += 4)
+    reads.push_back(bench.host.post_read(HOST_DMEM_BASE + address + static_cast<uint32_t>(index)));
+  bench.tick_until([&] { return bench.host.idle(); }, 40 * count + 2000, "data-memory reads");
+  std::vector<uint8_t> bytes;
+  for (const tb::HostOpPtr &read : reads)
+    for (int k = 0; k < 4; ++k) bytes.push_back(static_cast<uint8_t>(read->read_data >> (8 * k)));
+  return bytes;
+}
+
+std::vector<uint8_t> random_bytes(Bench &bench, size_t count) {
+  std::vector<uint8_t> bytes(count);
+  for (uint8_t &byte : bytes) byte = static_cast<uint8_t>(bench.random(256));
+  return bytes;
+}
+
+bool same_bytes(Bench &bench, const std::string &what, uint32_t address, const std::vector<uint8_t> &expected,
+                const std::vector<uint8_t> &seen) {
+  for (size_t index = 0; index < expected.size(); ++index) {
+    if (index >= seen.size() || expected[index] != seen[index]) {
+      bench.fail(what + ": byte " + hex(address + static_cast<uint32_t>(index)) + " expected " + hex(expected[index]) +
+                 ", seen " + (index < seen.size() ? hex(seen[index]) : std::string("nothing")));
+      return false;
+    }
+  }
+  return true;
+}
+
+void random_timing(Bench &bench) {
+  tb::AxiMemory::Timing timing;
+  timing.aw_ready_percent = 20 + static_cast<int>(bench.random(80));
+  timing.w_ready_percent = 20 + static_cast<int>(bench.random(80));
+  timing.ar_ready_percent = 20 + static_cast<int>(bench.random(80));
+  timing.read_latency = static_cast<int>(bench.random(16));
+  timing.read_gap = static_cast<int>(bench.random(4));
+  timing.write_latency = static_cast<int>(bench.random(12));
+  bench.memory.set_timing(timing);
+}
+
+// the bursts recorded from index first on against the split the engine must make
+void expect_bursts(Bench &bench, const std::string &what, size_t first, uint32_t address, uint32_t beats, bool write) {
+  const std::vector<tb::AxiBurst> &seen = bench.memory.bursts();
+  std::vector<std::pair<uint32_t, int>> expected = tb::dma_bursts(address, beats);
+  std::vector<const tb::AxiBurst *> side;
+  for (size_t index = first; index < seen.size(); ++index)
+    if (seen[index].write == write) side.push_back(&seen[index]);
+  if (side.size() != expected.size()) {
+    bench.fail(what + ": " + std::to_string(side.size()) + (write ? " write" : " read") + " bursts, expected " +
+               std::to_string(expected.size()));
+    return;
+  }
+  for (size_t index = 0; index < expected.size(); ++index) {
+    if (side[index]->address != expected[index].first || side[index]->length != expected[index].second) {
+      bench.fail(what + ": burst " + std::to_string(index) + " at " + hex(side[index]->address) + " of " +
+                 std::to_string(side[index]->length) + " beats, expected " + hex(expected[index].first) + " of " +
+                 std::to_string(expected[index].second));
+      return;
+    }
+  }
+}
+
+// line program of the pixel tests with gamma, matrix, 4:2:2 and the window filter
+
+const int matrix[3][3] = {{186, 627, 63}, {-103, -345, 448}, {448, -407, -41}};
+const int32_t matrix_bias[3] = {64 << 15, 512 << 15, 512 << 15};
+const int matrix_shift = 15;
+const int kernel5[5] = {1, 4, 6, 4, 1};
+const int kernel3[3] = {1, 2, 1};
+const int first_filter_set = 3;
+const int chroma_taps[4] = {40, 30, 12, 2};
+const int chroma_shift = 7;
+
+struct Shape {
+  int lanes;
+  int rows;
+  int taps;
+  int words;
+  int width;
+};
+
+struct Block {
+  uint64_t scalar[12] = {};
+  uint64_t vector[12] = {};
+  uint32_t pixel[12] = {};
+};
+
+// Block j carries stage 0 of word j, stage 1 of word j - 1, stage 2 of word j - 2 and stage 3 of word j - 3.
+Block line_block(const Shape &shape, int j, bool first_line) {
+  Block block;
+  const int n = shape.words;
+  if (j < n) {
+    for (int component = 0; component < 3; ++component) block.scalar[component] = s_pop(1 + component);
+    block.pixel[1] = p_raw(POP_GAMMA, 4, 1, 0, 0);
+    block.pixel[6] = p_raw(POP_GAMMA, 5, 2, 0, 0);
+    block.pixel[8] = p_raw(POP_GAMMA, 6, 3, 0, 0);
+  }
+  int k = j - 1;
+  if (k >= 0 && k < n) {
+    block.vector[2] = v_dotr(8, 4, 5, 6, 1, DOT_BASE_BIAS, 0, false, true);
+    block.vector[3] = v_dotr(7, 4, 5, 6, 0, DOT_BASE_BIAS, 0, false, true);
+    block.vector[4] = v_dotr(9, 4, 5, 6, 2, DOT_BASE_BIAS, 0, false, true);
+  }
+  if (k >= 0 && k <= n) block.scalar[8] = s_adv(7, k == 0 && first_line ? ADV_FIRST : ADV_NORMAL);
+  k = j - 2;
+  if (k >= 0 && k <= n) block.pixel[5] = p_raw(POP_DOWN, 10, 8, 9, 0, k == 0);
+  if (k >= 1 && k <= n) {
+    for (int row = 0; row < shape.taps; ++row)
+      block.vector[5 + row] = v_doth(11, first_filter_set + row, shape.taps == 5, row == 0 ? DOT_BASE_ZERO : DOT_BASE_ACC,
+                                     0, true, row == shape.taps - 1, shape.rows - shape.taps + row, 0);
+  }
+  k = j - 3;
+  if (k >= 1 && k <= n) {
+    block.pixel[3] = p_raw(POP_PACKLO, 12, 11, 10);
+    block.pixel[4] = p_raw(POP_PACKHI, 13, 11, 10);
+    bool last_word = k == n;
+    bool low_only = last_word && shape.width - shape.lanes * (n - 1) <= shape.lanes / 2;
+    block.scalar[5] = s_push(12, low_only);
+    if (!low_only) block.scalar[6] = s_push(13, last_word);
+  }
+  return block;
+}
+
+void emit_block(Program &program, const Block &block) {
+  for (int index = 0; index < 12; ++index) program.add(block.scalar[index], block.vector[index], block.pixel[index]);
+}
+
+uint32_t line_body(Program &program, const Shape &shape, bool first_line) {
+  program.add(s_wfl());
+  for (int j = 0; j <= shape.words + 3; ++j) emit_block(program, line_block(shape, j, first_line));
+  return program.here() - 1;
+}
+
+Program line_program(const Shape &shape, int lines) {
+  Program program;
+  program.add(s_li(6, lines - 1));
+  program.nops(2);
+  program.add(s_wff());
+  line_body(program, shape, true);
+  uint32_t line_loop = program.add();
+  program.nops(2);
+  uint32_t line_end = line_body(program, shape, false);
+  program.set_scalar(line_loop, s_loopr(6, line_end));
+  program.add(s_halt());
+  return program;
+}
+
+std::string join(const int *values, int count) {
+  std::ostringstream text;
+  for (int index = 0; index < count; ++index) text << (index ? "," : "") << values[index];
+  return text.str();
+}
+
+void write_raw(const std::string &path, const std::vector<uint16_t> &values) {
+  std::ofstream file(path, std::ios::binary);
+  for (uint16_t value : values) {
+    char bytes[2] = {static_cast<char>(value & 0xff), static_cast<char>(value >> 8)};
+    file.write(bytes, 2);
+  }
+}
+
+int run_python(const std::string &arguments) {
+  const char *python = std::getenv("PYTHON");
+  std::fflush(stdout);
+  return std::system((std::string(python ? python : "python3") + " " + arguments).c_str());
+}
+
+// segment words of the reference tables by shadow-window offset, and the four GAMMA_ZERO values
+bool reference_tables(Bench &bench, const std::string &root, const std::string &stem, std::vector<uint32_t> &words,
+                      uint32_t zeros[4]) {
+  std::string path = stem + "_tables.txt";
+  if (run_python(root + "/dv/py/gamma_tables.py --tables " + path) != 0) {
+    bench.fail("dv/py/gamma_tables.py failed");
+    return false;
+  }
+  std::ifstream tables(path);
+  std::string word;
+  words.assign(tb::GAMMA_WINDOW_BYTES / 4, 0);
+  for (uint32_t table = 0; table < 4; ++table) {
+    int index = 0;
+    int zero = 0;
+    std::string name;
+    tables >> word >> index >> name >> word >> zero;
+    zeros[table] = static_cast<uint32_t>(zero);
+    for (uint32_t segment = 0; segment < 128; ++segment) {
+      int number = 0;
+      long base = 0;
+      long slope = 0;
+      tables >> number >> base >> slope;
+      words[128 * table + segment] = (static_cast<uint32_t>(base) & 0xffff) | ((static_cast<uint32_t>(slope) & 0xffff) << 16);
+    }
+  }
+  if (!tables) {
+    bench.fail("cannot parse the gamma table file");
+    return false;
+  }
+  return true;
+}
+
+std::vector<uint8_t> little_endian(const std::vector<uint32_t> &words) {
+  std::vector<uint8_t> bytes;
+  for (uint32_t word : words)
+    for (int k = 0; k < 4; ++k) bytes.push_back(static_cast<uint8_t>(word >> (8 * k)));
+  return bytes;
+}
+
+}  // namespace
+
+// Program and gamma tables loaded by DMA from system memory with the core halted, then a frame through the line
+// program, checked against the model and the NumPy reference.
+TOP_TEST(dma_program_tables) {
+  const tb::BuildConfig &config = bench.config();
+  const char *root = std::getenv("FBD_ROOT");
+  const char *work = std::getenv("FBD_WORK");
+  if (!root || !work) {
+    bench.fail("FBD_ROOT and FBD_WORK must be set to run the pixel reference");
+    return;
+  }
+  const int width = 6 * config.lanes - 5;
+  const int lines = 3;
+  std::string name = "dma_program_tables";
+  std::string stem = std::string(work) + "/" + name + "_s" + std::to_string(bench.seed());
+
+  Shape shape;
+  shape.lanes = config.lanes;
+  shape.rows = config.win_rows;
+  shape.taps = config.win_rows >= 5 ? 5 : 3;
+  shape.words = (width + config.lanes - 1) / config.lanes;
+  shape.width = width;
+  const int *kernel = shape.taps == 5 ? kernel5 : kernel3;
+  int kernel_sum = 0;
+  for (int tap = 0; tap < shape.taps; ++tap) kernel_sum += kernel[tap];
+  int filter_shift = 0;
+  while ((1 << filter_shift) < kernel_sum * kernel_sum) ++filter_shift;
+
+  Scenario scenario = make_scenario(name, line_program(shape, lines));
+  uint32_t chroma = (static_cast<uint32_t>(chroma_taps[0]) & 0xff) | (static_cast<uint32_t>(chroma_taps[1]) << 8) |
+                    (static_cast<uint32_t>(chroma_taps[2]) << 15) | (static_cast<uint32_t>(chroma_taps[3]) << 22) |
+                    (static_cast<uint32_t>(chroma_shift) << 29);
+  scenario.setup = {{CSR_IN_FORMAT, 3},
+                    {CSR_LINE_WIDTH, static_cast<uint32_t>(width)},
+                    {CSR_OUT_WIDTH, static_cast<uint32_t>(2 * width)},
+                    {CSR_WFL_THRESHOLD, static_cast<uint32_t>(3 * (3 * config.lanes / 8))},
+                    {CHROMA_DOWN, chroma}};
+  for (int row = 0; row < 3; ++row) {
+    int coef[5] = {matrix[row][0], matrix[row][1], matrix[row][2], 0, 0};
+    add_coef_set(scenario, row, coef, matrix_shift, matrix_bias[row], 0, 1023);
+  }
+  for (int row = 0; row < shape.taps; ++row) {
+    int coef[5] = {0, 0, 0, 0, 0};
+    for (int tap = 0; tap < shape.taps; ++tap) coef[tap] = kernel[row] * kernel[tap];
+    add_coef_set(scenario, first_filter_set + row, coef, filter_shift, 0, 0, 1023);
+  }
+  std::vector<uint32_t> segments;
+  uint32_t zeros[4] = {};
+  if (!reference_tables(bench, root, stem, segments, zeros)) return;
+  for (uint32_t table = 0; table < 4; ++table) scenario.setup.push_back({GAMMA_ZERO + 4 * table, zeros[table]});
+  const size_t host_writes = scenario.setup.size();
+
+  // the model takes the tables as host writes to the shadow window
+  for (uint32_t index = 0; index < segments.size(); ++index)
+    scenario.setup.push_back({HOST_GAMMA_BASE + 4 * index, segments[index]});
+  scenario.setup.push_back({GAMMA_CTRL, 1});
+
+  std::vector<uint16_t> codes;
+  std::vector<std::vector<uint16_t>> frame_lines(static_cast<size_t>(lines));
+  for (int line = 0; line < lines; ++line) {
+    for (int pixel = 0; pixel < width; ++pixel) {
+      for (int component = 0; component < 3; ++component) {
+        int value = (pixel * (component + 1) + line * 97 + static_cast<int>(bench.random(512))) % 4096;
+        if (bench.chance(2)) value = bench.chance(50) ? 0 : 4095;
+        codes.push_back(static_cast<uint16_t>(value));
+        frame_lines[static_cast<size_t>(line)].push_back(static_cast<uint16_t>(value << 4));
+      }
+    }
+  }
+  scenario.input = tb::make_lines(frame_lines, 3, true);
+  scenario.check_line_cycles = true;
+  scenario.cycle_limit = static_cast<uint64_t>(lines) * (shape.words + 8) * 12 * 3 + 40000;
+
+  // images in system memory, the program across a 4 KB boundary
+  const uint32_t program_base = 0x3000f000u - 16 * 24;
+  const uint32_t table_base = 0x7ffff800u;
+  std::vector<uint32_t> program_words;
+  for (const Bundle &bundle : scenario.program)
+    for (uint32_t word : bundle.word) program_words.push_back(word);
+  bench.memory.store(program_base, little_endian(program_words));
+  bench.memory.store(table_base, little_endian(segments));
+  bench.memory.set_expect_idle(false);
+  random_timing(bench);
+  bench.host.set_delays(2, 80);
+
+  for (size_t index = 0; index < host_writes; ++index) bench.host.write(scenario.setup[index].first, scenario.setup[index].second);
+  uint32_t program_bytes = 16 * static_cast<uint32_t>(scenario.program.size());
+  size_t first = bench.memory.bursts().size();
+  uint32_t status = run_dma(bench, {program_base, 0, program_bytes, tb::DMA_TO_IMEM});
+  expect_end(bench, "program load", status, tb::DMA_DONE);
+  expect_bursts(bench, "program load", first, program_base, program_bytes / 16, false);
+  for (uint32_t bundle : {0u, 1u, static_cast<uint32_t>(scenario.program.size()) - 1})
+    for (uint32_t word = 0; word < 4; ++word)
+      expect_value(bench, "bundle " + std::to_string(bundle) + " word " + std::to_string(word),
+                   scenario.program[bundle].word[word], bench.host.read(HOST_IMEM_BASE + 16 * bundle + 4 * word));
+
+  first = bench.memory.bursts().size();
+  status = run_dma(bench, {table_base, 0, tb::GAMMA_WINDOW_BYTES, tb::DMA_TO_GAMMA});
+  expect_end(bench, "table load", status, tb::DMA_DONE);
+  expect_bursts(bench, "table load", first, table_base, tb::GAMMA_WINDOW_BYTES / 16, false);
+  bench.host.write(GAMMA_CTRL, 1);
+  if (bench.failed()) return;
+
+  bench.source.set_continuous();
+  bench.sink.set_ready_percent(100);
+  bench.source.enqueue(scenario.input);
+  scenario.preloaded = true;
+  bool same = false;
+  tb::Observed observed = tb::run_and_compare_observed(bench, scenario, &same);
+  if (tb::model_only) return;
+
+  std::vector<uint16_t> output;
+  for (const auto &beat : observed.output) output.insert(output.end(), beat.data, beat.data + 8);
+  write_raw(stem + "_in.raw", codes);
+  write_raw(stem + "_out.raw", output);
+  int chroma_fields[5] = {chroma_taps[0], chroma_taps[1], chroma_taps[2], chroma_taps[3], chroma_shift};
+  std::ostringstream command;
+  command << root << "/dv/py/line_gamma_422_reference.py --input " << stem << "_in.raw --observed " << stem
+          << "_out.raw --width " << width << " --lines " << lines << " --frames 1 --lanes " << config.lanes
+          << " --matrix-shift " << matrix_shift << " --kernel=" << join(kernel, shape.taps) << " --filter-shift "
+          << filter_shift << " --chroma=" << join(chroma_fields, 5);
+  for (int row = 0; row < 3; ++row) command << " --matrix=" << join(matrix[row], 3) << "," << matrix_bias[row];
+  int result = run_python(command.str());
+  if (result != 0) bench.fail("pixel reference check failed (status " + std::to_string(result) + ")");
+}
+
+// system memory to data memory and back, 1, 16, 17 and 40 beats, the last across 4 KB boundaries on both sides
+TOP_TEST(dma_dmem_lengths) {
+  bench.memory.set_expect_idle(false);
+  bench.host.set_delays(2, 70);
+  const uint32_t beats_list[] = {1, 16, 17, 40};
+  const uint32_t system_in[] = {0x10000000u, 0x10002100u, 0x1ffff000u - 16 * 9, 0x00000fc0u};
+  const uint32_t system_out[] = {0x20000010u, 0x20003000u - 16 * 3, 0x2000a000u, 0xfffff000u - 16 * 20};
+  const uint32_t internal[] = {0x00010u, 0x1f000u - 16 * 4, 0x0fff0u, 0x1ec00u - 16 * 2};
+
+  for (int round = 0; round < 4; ++round) {
+    random_timing(bench);
+    const uint32_t beats = beats_list[round];
+    const uint32_t bytes = 16 * beats;
+    const std::string name = std::to_string(beats) + " beats";
+
+    // one guard beat either side of the data-memory range
+    std::vector<uint8_t> source = random_bytes(bench, bytes);
+    std::vector<uint8_t> guards = random_bytes(bench, bytes + 32);
+    bench.memory.store(system_in[round], source);
+    write_dmem(bench, internal[round] - 16, guards);
+    size_t first = bench.memory.bursts().size();
+    expect_end(bench, name + " in", run_dma(bench, {system_in[round], internal[round], bytes, tb::DMA_TO_DMEM}),
+               tb::DMA_DONE);
+    expect_bursts(bench, name + " in", first, system_in[round], beats, false);
+    std::vector<uint8_t> expected = guards;
+    std::copy(source.begin(), source.end(), expected.begin() + 16);
+    same_bytes(bench, name + " in", internal[round] - 16, expected, read_dmem(bench, internal[round] - 16, bytes + 32));
+
+    std::vector<uint8_t> before = bench.memory.load(system_out[round] - 16, bytes + 32);
+    first = bench.memory.bursts().size();
+    expect_end(bench, name + " out", run_dma(bench, {internal[round], system_out[round], bytes, tb::DMA_FROM_DMEM}),
+               tb::DMA_DONE);
+    expect_bursts(bench, name + " out", first, system_out[round], beats, true);
+    std::copy(source.begin(), source.end(), before.begin() + 16);
+    same_bytes(bench, name + " out", system_out[round] - 16, before, bench.memory.load(system_out[round] - 16, bytes + 32));
+    if (!bench.memory.idle()) bench.fail(name + ": system memory not idle after DONE");
+  }
+  const tb::AxiCounters &counters = bench.memory.counters();
+  bench.note("read bursts outstanding at most " + std::to_string(counters.max_reads_outstanding) +
+             ", write bursts " + std::to_string(counters.max_writes_outstanding));
+}
+
+// SLVERR on a read beat and DECERR on a write burst, then a clean transfer on the same channel
+TOP_TEST(dma_error_response) {
+  bench.memory.set_expect_idle(false);
+  bench.host.set_delays(1, 80);
+  random_timing(bench);
+  const uint32_t internal = 0x5000;
+  const uint32_t system_in = 0x40000f00u;
+  const uint32_t beats = 40;
+  std::vector<uint8_t> source = random_bytes(bench, 16 * beats);
+  std::vector<uint8_t> old = random_bytes(bench, 16 * beats);
+  bench.memory.store(system_in, source);
+  write_dmem(bench, internal, old);
+
+  // beat 21 fails, so only the beats before it are written
+  const uint32_t failing = system_in + 16 * 21;
+  bench.memory.set_error_window(failing, failing + 16, tb::AXI_RESP_SLVERR, true, false);
+  bench.memory.clear_counters();
+  uint32_t status = run_dma(bench, {system_in, internal, 16 * beats, tb::DMA_TO_DMEM});
+  expect_end(bench, "read error", status, tb::DMA_ERROR | tb::DMA_KIND_RESPONSE);
+  expect_value(bench, "read error: DMA_ERROR_ADDR", failing, bench.host.read(tb::CSR_DMA_ERROR_ADDR));
+  std::vector<uint8_t> expected = old;
+  std::copy(source.begin(), source.begin() + 16 * 21, expected.begin());
+  same_bytes(bench, "read error: data memory", internal, expected, read_dmem(bench, internal, 16 * beats));
+  for (const tb::AxiBurst &burst : bench.memory.bursts())
+    if (burst.offer_cycle > bench.memory.first_error_cycle())
+      bench.fail("read error: AR at " + hex(burst.address) + " offered in cycle " + std::to_string(burst.offer_cycle) +
+                 ", after the error response in cycle " + std::to_string(bench.memory.first_error_cycle()));
+  if (!bench.memory.idle() || bench.memory.offering()) bench.fail("read error: system memory bus not idle at the end");
+
+  // the second write burst fails, and every burst accepted before its response is still sent in full
+  const uint32_t system_out = 0x50000f80u;
+  std::vector<std::pair<uint32_t, int>> split = tb::dma_bursts(system_out, beats);
+  std::vector<uint8_t> before = bench.memory.load(system_out, 16 * beats);
+  bench.memory.set_error_window(split[1].first + 16, split[1].first + 32, tb::AXI_RESP_DECERR, false, true);
+  bench.memory.clear_counters();
+  status = run_dma(bench, {internal, system_out, 16 * beats, tb::DMA_FROM_DMEM});
+  expect_end(bench, "write error", status, tb::DMA_ERROR | tb::DMA_ERROR_WRITE | tb::DMA_KIND_RESPONSE);
+  expect_value(bench, "write error: DMA_ERROR_ADDR", split[1].first, bench.host.read(tb::CSR_DMA_ERROR_ADDR));
+  std::vector<uint8_t> after = bench.memory.load(system_out, 16 * beats);
+  same_bytes(bench, "write error: first burst", system_out, std::vector<uint8_t>(expected.begin(), expected.begin() + 16 * split[0].second),
+             std::vector<uint8_t>(after.begin(), after.begin() + 16 * split[0].second));
+  size_t offset = 16 * static_cast<size_t>(split[0].second);
+  same_bytes(bench, "write error: failing burst left alone", split[1].first,
+             std::vector<uint8_t>(before.begin() + static_cast<long>(offset), before.begin() + static_cast<long>(offset) + 16 * split[1].second),
+             std::vector<uint8_t>(after.begin() + static_cast<long>(offset), after.begin() + static_cast<long>(offset) + 16 * split[1].second));
+  for (const tb::AxiBurst &burst : bench.memory.bursts()) {
+    if (burst.offer_cycle > bench.memory.first_error_cycle())
+      bench.fail("write error: AW at " + hex(burst.address) + " offered in cycle " + std::to_string(burst.offer_cycle) +
+                 ", after the error response in cycle " + std::to_string(bench.memory.first_error_cycle()));
+    if (burst.finish_cycle == 0) bench.fail("write error: no B response for the burst at " + hex(burst.address));
+  }
+  if (bench.memory.counters().zero_strobe_beats != 0) bench.fail("write error: W beats with wstrb zero");
+  if (!bench.memory.idle() || bench.memory.offering()) bench.fail("write error: system memory bus not idle at the end");
+
+  // the channel still works
+  bench.memory.set_error_window(0, 0, tb::AXI_RESP_OKAY, false, false);
+  expect_end(bench, "after the errors", run_dma(bench, {internal, 0x60000000u, 16 * beats, tb::DMA_FROM_DMEM}),
+             tb::DMA_DONE);
+  same_bytes(bench, "after the errors", 0x60000000u, expected, bench.memory.load(0x60000000u, 16 * beats));
+}
+
+// START while busy, the HALT and RANGE checks, zero beats, and a run command during a load of the program
+TOP_TEST(dma_start_checks) {
+  bench.host.set_delays(1, 90);
+  bench.memory.set_expect_idle(false);
+  tb::AxiMemory::Timing slow;
+  slow.ar_ready_percent = 30;
+  slow.read_latency = 30;
+  slow.read_gap = 6;
+  bench.memory.set_timing(slow);
+
+  // a second START with other registers changes nothing
+  std::vector<uint8_t> source = random_bytes(bench, 16 * 48);
+  bench.memory.store(0x11110000u, source);
+  bench.memory.clear_counters();
+  start_dma(bench, {0x11110000u, 0x8000, 16 * 48, tb::DMA_TO_DMEM});
+  expect_value(bench, "DMA_STATUS while busy", tb::DMA_BUSY, bench.host.read(tb::CSR_DMA_STATUS));
+  start_dma(bench, {0x8000, 0x22220000u, 16 * 4, tb::DMA_FROM_DMEM});
+  expect_value(bench, "DMA_CTRL after an ignored START", tb::dma_ctrl(tb::DMA_TO_DMEM) & ~tb::DMA_START,
+               bench.host.read(tb::CSR_DMA_CTRL));
+  expect_end(bench, "START while busy", wait_dma(bench), tb::DMA_DONE);
+  if (bench.memory.counters().write_bursts != 0) bench.fail("START while busy: the second command wrote system memory");
+  expect_bursts(bench, "START while busy", 0, 0x11110000u, 48, false);
+  same_bytes(bench, "START while busy", 0x8000, source, read_dmem(bench, 0x8000, 16 * 48));
+  bench.memory.set_timing(tb::AxiMemory::Timing());
+
+  // checks that fail before any traffic
+  bench.memory.set_expect_idle(true);
+  struct Refused {
+    int direction;
+    uint32_t internal;
+    uint32_t size;
+  };
+  const Refused ranges[] = {{tb::DMA_TO_IMEM, 0, tb::IMEM_BYTES},
+                            {tb::DMA_TO_DMEM, 0, DMEM_BYTES},
+                            {tb::DMA_TO_GAMMA, 0, tb::GAMMA_WINDOW_BYTES},
+                            {tb::DMA_FROM_DMEM, 0, DMEM_BYTES}};
+  for (const Refused &range : ranges) {
+    const uint32_t beats = 5;
+    uint32_t past = range.size - 16 * beats + 16;
+    tb::DmaCommand command{0x33330000u, past, 16 * beats, range.direction};
+    if (range.direction == tb::DMA_FROM_DMEM) std::swap(command.source, command.destination);
+    std::string name = "RANGE in direction " + std::to_string(range.direction);
+    expect_end(bench, name, run_dma(bench, command), tb::DMA_ERROR | tb::DMA_KIND_RANGE);
+    expect_value(bench, name + ": DMA_ERROR_ADDR", past, bench.host.read(tb::CSR_DMA_ERROR_ADDR));
+    // the same span with the ignored low bits set fits exactly
+    bench.memory.set_expect_idle(false);
+    if (range.direction == tb::DMA_FROM_DMEM)
+      command.source = past - 16 + 0xf;
+    else
+      command.destination = past - 16 + 0xf;
+    command.length |= 0xf;
+    expect_end(bench, "exact fit in direction " + std::to_string(range.direction), run_dma(bench, command), tb::DMA_DONE);
+    bench.memory.set_expect_idle(true);
+  }
+  expect_end(bench, "zero beats", run_dma(bench, {0x44440000u, 0x100, 0xf, tb::DMA_TO_DMEM}), tb::DMA_DONE);
+
+  // a program waiting in wff keeps the core running for the HALT check
+  Program waiting;
+  waiting.add(s_li(1, 3));
+  waiting.add(s_wff());
+  waiting.add(s_halt());
+  bench.load_program(waiting.bundles(), 0);
+  bench.start(0);
+  bench.tick(30);
+  expect_end(bench, "HALT", run_dma(bench, {0x44440000u, 0x100, 16 * 4, tb::DMA_TO_IMEM}),
+             tb::DMA_ERROR | tb::DMA_KIND_HALT);
+  expect_value(bench, "HALT: DMA_ERROR_ADDR", 0, bench.host.read(tb::CSR_DMA_ERROR_ADDR));
+  bench.host.write(CSR_CTRL, 1u << CTRL_HALT);
+  bench.wait_halted(1000);
+
+  // a run command while the program is loaded is ignored, and taken once the load is done
+  Program image;
+  image.add(s_li(2, 9));
+  image.add(s_addi(3, 2, 5));
+  image.nops(2);
+  image.add(s_halt());
+  image.pad_to(200);
+  std::vector<uint32_t> words;
+  for (const Bundle &bundle : image.bundles())
+    for (uint32_t word : bundle.word) words.push_back(word);
+  bench.memory.store(0x55550000u, little_endian(words));
+  bench.memory.set_expect_idle(false);
+  bench.memory.set_timing(slow);
+  bench.host.write(CSR_IRQ_STATUS, 0xff);
+  bench.trace.clear();
+  start_dma(bench, {0x55550000u, 0, 16 * 200, tb::DMA_TO_IMEM});
+  bench.host.write(CSR_CTRL, 1u << CTRL_RUN);
+  bench.tick(20);
+  uint32_t dma_status = bench.host.read(tb::CSR_DMA_STATUS);
+  uint32_t status = bench.host.read(CSR_STATUS);
+  if (!(dma_status & tb::DMA_BUSY)) bench.fail("run during the load: the transfer ended before the run command was checked");
+  if (!(status & (1u << STATUS_HALTED)) || !bench.trace.issues.empty())
+    bench.fail("run during the load: STATUS " + hex(status) + " and " + std::to_string(bench.trace.issues.size()) +
+               " bundles issued, the core must stay halted");
+  expect_end(bench, "program load", wait_dma(bench), tb::DMA_DONE);
+  if (!bench.trace.issues.empty()) bench.fail("run during the load: bundles issued after the load");
+
+  Scenario scenario = make_scenario("dma_start_checks", image);
+  scenario.preloaded = true;
+  tb::run_and_compare(bench, scenario);
+}
+
+// CTRL.DMA_RESET in the middle of a read burst and of a write burst, then a transfer started at once
+TOP_TEST(dma_soft_reset) {
+  bench.host.set_delays(0, 100);
+  bench.memory.set_expect_idle(false);
+  const uint32_t beats = 128;
+  const uint32_t internal = 0x9000;
+  std::vector<uint8_t> old = random_bytes(bench, 16 * beats);
+  std::vector<uint8_t> source = random_bytes(bench, 16 * beats);
+  bench.memory.store(0x70000000u, source);
+  write_dmem(bench, internal, old);
+
+  for (int round = 0; round < 2; ++round) {
+    const bool reading = round == 0;
+    const std::string name = reading ? "reset in a read burst" : "reset in a write burst";
+    tb::AxiMemory::Timing timing;
+    timing.read_gap = 5;
+    timing.w_ready_percent = 25;
+    timing.write_latency = 10;
+    bench.memory.set_timing(timing);
+    bench.memory.clear_counters();
+    std::vector<uint8_t> system_before = bench.memory.load(0x71000000u, 16 * beats);
+    std::vector<uint8_t> dmem_before = read_dmem(bench, internal, 16 * beats);
+    if (reading)
+      start_dma(bench, {0x70000000u, internal, 16 * beats, tb::DMA_TO_DMEM});
+    else
+      start_dma(bench, {internal, 0x71000000u, 16 * beats, tb::DMA_FROM_DMEM});
+
+    // stop inside the second burst
+    const tb::AxiCounters &counters = bench.memory.counters();
+    const uint64_t taken = 17 + bench.random(14);
+    bench.tick_until([&] { return (reading ? counters.read_beats : counters.write_beats) == taken; }, 20000,
+                     "the middle of the second burst");
+    bench.memory.set_drain(true);
+    tb::HostOpPtr reset = bench.host.post_write(CSR_CTRL, 1u << CTRL_DMA_RESET);
+    bench.host.wait(reset);
+    bench.note(name + ": CTRL.DMA_RESET write answered in cycle " + std::to_string(reset->response_cycle));
+    bench.tick(12);
+    uint32_t status = bench.host.read(CSR_STATUS);
+    if (!(status & (1u << STATUS_DMA_RESET))) bench.fail(name + ": STATUS.DMA_RESET clear while CTRL.DMA_RESET is 1");
+    start_dma(bench, {0x72000000u, 0x100, 16, tb::DMA_TO_DMEM});
+    bench.host.write(CSR_CTRL, 0);
+
+    // the first START of the polling loop that finds the drain over starts the next transfer
+    uint32_t dma_status = 0;
+    bench.tick_until(
+        [&] {
+          status = bench.host.read(CSR_STATUS);
+          dma_status = bench.host.read(tb::CSR_DMA_STATUS);
+          return !(status & (1u << STATUS_DMA_RESET));
+        },
+        20000, "the end of the drain");
+    expect_value(bench, name + ": DMA_STATUS after the drain", 0, dma_status);
+    expect_value(bench, name + ": IRQ_STATUS DMA bits after the drain", 0,
+                 bench.host.read(CSR_IRQ_STATUS) & (3u << IRQ_DMA_DONE));
+    if (!bench.memory.idle() || bench.memory.offering()) bench.fail(name + ": system memory bus not idle after the drain");
+    bench.memory.set_drain(false);
+    for (const tb::AxiBurst &burst : bench.memory.bursts()) {
+      if (burst.offer_cycle > reset->response_cycle)
+        bench.fail(name + ": burst at " + hex(burst.address) + " offered in cycle " + std::to_string(burst.offer_cycle) +
+                   ", after CTRL.DMA_RESET was written in cycle " + std::to_string(reset->response_cycle));
+      if (burst.finish_cycle == 0) bench.fail(name + ": burst at " + hex(burst.address) + " never finished");
+    }
+    for (const tb::AxiWriteBeat &beat : bench.memory.write_beats()) {
+      if (beat.offer_cycle > reset->response_cycle && beat.strobe != 0) {
+        bench.fail(name + ": W beat offered in cycle " + std::to_string(beat.offer_cycle) + " with wstrb " +
+                   hex(beat.strobe) + ", after CTRL.DMA_RESET was written in cycle " +
+                   std::to_string(reset->response_cycle));
+        break;
+      }
+    }
+    bench.note(name + ": " + std::to_string(bench.memory.counters().zero_strobe_beats) + " W beats with wstrb zero, " +
+               std::to_string(bench.memory.counters().read_beats) + " R beats");
+
+    // every beat holds either its old or its new data
+    std::vector<uint8_t> seen = reading ? read_dmem(bench, internal, 16 * beats) : bench.memory.load(0x71000000u, 16 * beats);
+    const std::vector<uint8_t> &was = reading ? dmem_before : system_before;
+    const std::vector<uint8_t> &data = reading ? source : dmem_before;
+    for (uint32_t beat = 0; beat < beats; ++beat) {
+      auto at = [&](const std::vector<uint8_t> &bytes) {
+        return std::vector<uint8_t>(bytes.begin() + 16 * beat, bytes.begin() + 16 * beat + 16);
+      };
+      if (at(seen) != at(was) && at(seen) != at(data)) {
+        bench.fail(name + ": beat " + std::to_string(beat) + " holds neither its old nor its new data");
+        break;
+      }
+    }
+
+    // a transfer started right after the drain runs in full
+    std::vector<uint8_t> next = random_bytes(bench, 16 * 17);
+    bench.memory.store(0x73000ff0u, next);
+    expect_end(bench, name + ": next transfer", run_dma(bench, {0x73000ff0u, 0xa000, 16 * 17, tb::DMA_TO_DMEM}),
+               tb::DMA_DONE);
+    same_bytes(bench, name + ": next transfer", 0xa000, next, read_dmem(bench, 0xa000, 16 * 17));
+  }
+}
+
+// START placed in the last cycle of the drain, which the held R beat decides, and in the cycles after it
+TOP_TEST(dma_reset_first_cycle) {
+  bench.host.set_delays(0, 100);
+  bench.memory.set_expect_idle(false);
+  tb::AxiMemory::Timing timing;
+  timing.ar_ready_percent = 100;
+  timing.read_latency = 0;
+  bench.memory.set_timing(timing);
+
+  tb::HostOpPtr probe = bench.host.post_write(CSR_SCRATCH, 1);
+  bench.host.wait(probe);
+  const uint64_t latency = probe->response_cycle - (probe->accept_cycle - 1);
+
+  // the gap counts cycles from the last R beat to the cycle the START write takes effect
+  for (int gap = 0; gap < 4; ++gap) {
+    const bool accepted = gap >= 1;
+    const std::string name = "START " + std::to_string(gap) + " cycles after the last R beat of the drain";
+    const uint32_t source = 0x74000000u + 16 * static_cast<uint32_t>(gap);
+    std::vector<uint8_t> next = random_bytes(bench, 16);
+    bench.memory.store(source, next);
+    write_dmem(bench, 0xb000, std::vector<uint8_t>(16, 0));
+    write_dmem(bench, 0xc000, std::vector<uint8_t>(16, 0));
+
+    // one beat held in system memory keeps the drain running after CTRL.DMA_RESET is cleared
+    bench.memory.clear_counters();
+    bench.memory.hold_reads_until(UINT64_MAX);
+    start_dma(bench, {0x75000000u, 0xc000, 16, tb::DMA_TO_DMEM});
+    bench.tick_until([&] { return bench.memory.counters().read_bursts == 1; }, 2000, "the AR of the held beat");
+    bench.memory.set_drain(true);
+    bench.host.write(CSR_CTRL, 1u << CTRL_DMA_RESET);
+    bench.tick(5);
+    bench.host.write(CSR_CTRL, 0);
+    bench.tick(10);
+    if (!(bench.host.read(CSR_STATUS) & (1u << STATUS_DMA_RESET)))
+      bench.fail(name + ": STATUS.DMA_RESET clear with a read burst outstanding");
+    program_dma(bench, {source, 0xb000, 16, tb::DMA_TO_DMEM});
+
+    const uint64_t handshake = bench.cycle() + 4;
+    const uint64_t effect = handshake + latency - 1;
+    const uint64_t last_beat = effect - static_cast<uint64_t>(gap);
+    tb::HostOpPtr start = bench.host.post_write(tb::CSR_DMA_CTRL, tb::dma_ctrl(tb::DMA_TO_DMEM));
+    start->not_before = handshake;
+    bench.memory.hold_reads_until(last_beat);
+    bench.host.wait(start);
+    bench.tick(4);
+    const std::vector<tb::AxiBurst> &bursts = bench.memory.bursts();
+    if (start->accept_cycle - 1 != handshake || start->response_cycle - 1 != effect || bursts.empty() ||
+        bursts.front().finish_cycle != last_beat)
+      bench.fail(name + ": START or R beat not placed at the planned cycles");
+
+    uint32_t status = wait_dma(bench);
+    bench.memory.set_drain(false);
+    bench.note(name + ": " + (status & tb::DMA_DONE ? "accepted" : "ignored"));
+    if (accepted) {
+      expect_end(bench, name, status, tb::DMA_DONE);
+      same_bytes(bench, name, 0xb000, next, read_dmem(bench, 0xb000, 16));
+    } else {
+      expect_value(bench, name + ": DMA_STATUS", 0, status);
+      same_bytes(bench, name, 0xb000, std::vector<uint8_t>(16, 0), read_dmem(bench, 0xb000, 16));
+    }
+    same_bytes(bench, name + ": held beat discarded", 0xc000, std::vector<uint8_t>(16, 0), read_dmem(bench, 0xc000, 16));
+    bench.host.write(CSR_IRQ_STATUS, 0xff);
+  }
+  bench.memory.hold_reads_until(0);
+}
+
+// Random DMA transfers into and out of data memory beside a program of loads, stores and atomics. The run must take
+// the same cycles as without the traffic, and every wait must stay within its bound.
+TOP_TEST(dma_traffic_program) {
+  const uint32_t vbytes = 2 * static_cast<uint32_t>(bench.config().lanes);
+  const uint32_t plain = 0x1000;
+  const uint32_t vectors = 0x2000;
+  const uint32_t sync = SYNC_BASE + 0x100;
+  bench.host.set_delays(1, 90);
+
+  Program program;
+  load_constant(program, 1, plain);
+  load_constant(program, 2, vectors);
+  load_constant(program, 3, sync);
+  program.add(s_li(6, 5), v_bcasti(1, 0x1234));
+  program.add(0, v_bcasti(2, 0x0f0f));
+  uint32_t loop_at = program.add();
+  program.nops(2);
+  program.add(s_lw(5, 1, 0), v_add(1, 1, 2));
+  program.add(s_sw(6, 1, 8));
+  program.add(s_vld(3, 2, 0));
+  program.add(s_vst(1, 2, static_cast<int32_t>(vbytes)));
+  program.add(s_lws(7, 3, 0));
+  program.add(s_sws(6, 3, 8));
+  program.add(s_tas(8, 3, 16));
+  program.add(s_faa(9, 3, 6, 24));
+  program.add(s_addi(6, 6, 3));
+  program.add(s_lw(10, 1, 8));
+  program.nops(3);
+  uint32_t end = program.add(s_vld(4, 2, static_cast<int32_t>(vbytes)));
+  program.set_scalar(loop_at, s_loop(120, end));
+  program.nops(L_AT + 2);
+  program.add(s_halt());
+
+  Scenario scenario = make_scenario("dma_traffic_program", program);
+  for (uint32_t address : {plain, plain + 8, sync, sync + 8, sync + 16, sync + 24}) {
+    scenario.setup.push_back({HOST_DMEM_BASE + address, static_cast<uint32_t>(bench.rng()())});
+    scenario.memory_reads.push_back(address);
+  }
+  for (uint32_t offset = 0; offset < 2 * vbytes; offset += 4) {
+    scenario.setup.push_back({HOST_DMEM_BASE + vectors + offset, static_cast<uint32_t>(bench.rng()())});
+    scenario.memory_reads.push_back(vectors + offset);
+  }
+  scenario.check_access_latency = true;
+  scenario.cycle_limit = 40000;
+
+  tb::Observed quiet = tb::run_and_compare_observed(bench, scenario, nullptr);
+  if (tb::model_only) return;
+
+  // beats beside the core's words in the same banks and in the window
+  tb::DmaTraffic traffic(bench, 0x40000000u);
+  traffic.own(0x6000, 0x6800);
+  traffic.own(plain + 0x40, plain + 0x100);
+  traffic.own(SYNC_BASE + 0x400, SYNC_BASE + 0x600);
+  random_timing(bench);
+  traffic.initialize();
+  scenario.launch = [&traffic](Bench &b) {
+    traffic.start(100);
+    b.start(0);
+  };
+  tb::Observed busy = tb::run_and_compare_observed(bench, scenario, nullptr);
+  traffic.stop();
+  traffic.verify();
+  bench.note(traffic.summary());
+  if (traffic.transfers() < 5) bench.fail("fewer than five DMA transfers ran beside the program");
+
+  auto span = [](const tb::Observed &observed) {
+    return observed.issues.empty() ? 0 : observed.issues.back().cycle - observed.issues.front().cycle;
+  };
+  if (span(quiet) != span(busy))
+    bench.fail("the program took " + std::to_string(span(busy)) + " cycles under DMA traffic and " +
+               std::to_string(span(quiet)) + " without");
+
+  // waits at the arbiter ports against the bounds of the data-memory chapter
+  static const uint32_t core_bounds[tb::DMEM_KINDS] = {7, 6, 15, 14, 18};
+  static const uint32_t dma_bounds[tb::DMEM_KINDS] = {7, 6, 19, 18, 0};
+  const tb::DmemWaits &waits = bench.trace.dmem_waits;
+  std::ostringstream figures;
+  for (int requester : {tb::DMEM_CORE, tb::DMEM_DMA}) {
+    const uint32_t *bounds = requester == tb::DMEM_DMA ? dma_bounds : core_bounds;
+    for (int kind = 0; kind < tb::DMEM_KINDS; ++kind) {
+      if (waits.count[requester][kind] == 0) continue;
+      figures << " " << requester << "/" << kind << "=" << waits.longest[requester][kind];
+      if (waits.longest[requester][kind] > bounds[kind])
+        bench.fail("requester " + std::to_string(requester) + " kind " + std::to_string(kind) + " waited " +
+                   std::to_string(waits.longest[requester][kind]) + " cycles, the bound is " +
+                   std::to_string(bounds[kind]));
+    }
+  }
+  bench.note("longest waits (requester/kind=cycles):" + figures.str());
+  for (int kind : {tb::DMEM_READ, tb::DMEM_WRITE, tb::DMEM_SYNC_READ, tb::DMEM_SYNC_WRITE})
+    if (waits.count[tb::DMEM_DMA][kind] == 0)
+      bench.fail("the wait probe saw no DMA request of kind " + std::to_string(kind) + " during the run");
+}
+
+}  // namespace top
+}  // namespace fbd
