@@ -76,7 +76,8 @@ project exercises the row today.
        write channel.
      - critical
      - The soft reset starts a drain run by counters that only ``rst_n`` resets.
-     - not yet covered (DMA not built)
+     - DMA testbench (soft reset in mid-read and mid-write burst, an access in the first cycle after it), AXI4
+       master checker, top-level tests ``dma_soft_reset`` and ``dma_reset_first_cycle``
    * - R10
      - A core soft reset with a vector load waiting behind a host atomic left the old request in the arbiter, so
        the first load after release missed its latency.
@@ -89,7 +90,8 @@ project exercises the row today.
      - A 4K60 source delivers 32 pixels every 19.4 cycles, and waiting for a whole line needs 184 Kbit of buffer.
      - major
      - ``wfl`` releases at a programmable FIFO threshold, and the line count starts there.
-     - top-level test ``line_3840_camera_rate`` (4K60 source rate, threshold 42, the same ``LINE_CYCLES`` on every line), stream testbench rate case
+     - top-level tests ``line_3840_camera_rate`` and ``refline_camera_rate`` (4K60 source rate, the same
+       ``LINE_CYCLES`` on every line), stream testbench rate case
    * - R12
      - A 12-bit integer gamma output exceeds 1 LSB in the top octave.
      - major
@@ -108,7 +110,9 @@ project exercises the row today.
      - major
      - The output register is reset by ``rst_n`` only and holds its beat until accepted. The DMA drain keeps
        every offered AR, AW and W unchanged until its handshake and zeroes ``wstrb`` from the next beat.
-     - top-level test ``core_reset_traffic`` (beat offered with ``tready`` low through a core soft reset), stream testbench. The DMA half is not built.
+     - top-level tests ``core_reset_traffic`` (beat offered with ``tready`` low through a core soft reset) and
+       ``dma_soft_reset`` (W beat offered with ``wready`` low through a DMA soft reset), stream and DMA
+       testbenches
    * - S3
      - A dot product and a later vector ALU operation fell due on the vector slot's single write port in the
        same cycle, losing a result silently.

@@ -64,8 +64,7 @@ Build configurations
 Cover points
 ------------
 
-The status column says what the current test suite does. Items of units not in this release are listed so that
-the plan is complete.
+The status column says what the current test suite does.
 
 .. list-table::
    :header-rows: 1
@@ -123,7 +122,8 @@ the plan is complete.
    * - core soft reset with an output beat offered and ``tready`` low (S2); access in the first cycle after
        each reset
      - top-level tests, stream unit
-     - ``reset_first_access``, ``core_reset_first_access``, ``core_reset_traffic``, ``reset_mid_traffic``
+     - ``reset_first_access``, ``reset_stream_first_cycle``, ``core_reset_first_access``,
+       ``core_reset_first_cycle``, ``core_reset_traffic``, ``reset_mid_traffic``
    * - every control register read and written, unmapped access, instruction memory access while running
      - host unit, top-level tests
      - host testbench, ``register_access``, ``imem_window``
@@ -142,14 +142,26 @@ the plan is complete.
    * - gamma at segment edges, zero and full scale; swap with a gamma in flight; shadow writes during
        back-to-back gammas
      - pixel testbench, top-level tests
-     - ``pixel_gamma_tables``, ``pixel_gamma_swap``, ``pixel_gamma_backpressure``; ``pixel_gamma_shadow_writes``
-       is a known failure of the test
+     - ``pixel_gamma_tables``, ``pixel_gamma_swap``, ``pixel_gamma_backpressure``, ``pixel_gamma_shadow_writes``
+       (writes that race the first swap) and ``pixel_gamma_shadow_writes_after_swap``
    * - chroma down and up sampling at widths that are not a multiple of 32; pack and unpack
      - pixel testbench, top-level tests
      - ``pixel_chroma``
-   * - DMA bursts across 4 KB, error responses, soft reset in mid-burst
-     - not built
-     - not yet covered
+   * - DMA bursts across 4 KB, four reads outstanding, error responses, soft reset in mid-burst, random delays
+       on every channel
+     - DMA unit, top-level tests
+     - DMA testbench, ``dma_dmem_lengths``, ``dma_error_response``, ``dma_start_checks``, ``dma_soft_reset``,
+       ``dma_reset_first_cycle``
+   * - program and gamma tables loaded by DMA, then a line program
+     - top-level tests
+     - ``dma_program_tables``
+   * - reference line program over whole frames with borders, at the 4K60 source rate, under host and DMA traffic
+     - top-level tests
+     - ``refline_3840``, ``refline_camera_rate``, ``refline_small``, ``refline_max_width``,
+       ``refline_dma_traffic``
+   * - a gated register group never changes with its enable low, and takes its value with it high
+     - every unit with clock gates
+     - checker assertions per gate, in every unit and top-level test
 
 Runs
 ----
