@@ -21,6 +21,7 @@ prep -top fbd_dmem_formal
 sources.f
 ../../../rtl/fbd_pkg.sv
 fbd_ram_sp_free.sv
+fbd_clock_gate_open.sv
 ../../../rtl/dmem/fbd_dmem_pkg.sv
 ../../../rtl/dmem/fbd_dmem_port.sv
 ../../../rtl/dmem/fbd_dmem_arbiter.sv
