@@ -433,14 +433,18 @@ OPERATORS = [
 
 # lint and rows
 
+def unit_sources(unit, tree):
+    _, prefix, files = UNITS[unit]
+    return expand(f"rtl/fbd_pkg.sv {prefix} rtl/common/*.sv {files}", tree)
+
+
 def lint_tree(tree, unit, file):
-    tops, prefix, files = UNITS[unit]
-    unit_sources = expand(f"rtl/fbd_pkg.sv {prefix} rtl/common/*.sv {files}", tree)
-    lints = [(top, unit_sources) for top in tops.split()] if not file or file in unit_sources else []
+    sources = unit_sources(unit, tree)
+    lints = [(top, sources) for top in UNITS[unit][0].split()] if not file or file in sources else []
 
     # verilator drops the modules that a top does not use, so every unit file and wrapper can be listed
-    for top, sources in lints + [("fbd_top", TOP_LINT.split())]:
-        command = ["verilator", "--lint-only", "-Wall", "--top-module", top] + sources
+    for top, files in lints + [("fbd_top", TOP_LINT.split())]:
+        command = ["verilator", "--lint-only", "-Wall", "--top-module", top] + files
         result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
         if result.returncode != 0:
             return False, " ".join(command) + "\n" + result.stdout + result.stderr

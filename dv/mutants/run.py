@@ -52,25 +52,22 @@ BUILD_PATTERNS = [
 ]
 
 NOT_RUN = ("not applied", "build error", "time-out", "error")
+RESULTS = ("killed", "equivalent", "survived", "not proved", "waived") + NOT_RUN
+PROOF_COLUMNS = ["id", "top", "unmatched", "strategy", "depth", "reason"]
 
 
-def read_waivers(path, ids):
+def read_reasons(path, columns, ids):
     if not os.path.exists(path):
         raise SystemExit(f"error: {path} is missing")
     with open(path, newline="", encoding="utf-8") as handle:
         reader = csv.DictReader(handle)
-        if reader.fieldnames != ["id", "reason"]:
-            raise SystemExit(f"error: {path}: columns must be id,reason")
-        waivers = {}
-        for row in reader:
-            if row["id"] not in ids:
-                raise SystemExit(f"error: {path}: no mutant {row['id']}")
-            if not (row["reason"] or "").strip():
-                raise SystemExit(f"error: {path}: mutant {row['id']} is waived without a reason")
-            waivers[row["id"]] = row["reason"].strip()
-    if len(waivers) > MAX_WAIVERS:
-        raise SystemExit(f"error: {path}: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
-    return waivers
+        if reader.fieldnames != columns:
+            raise SystemExit(f"error: {path}: columns must be {','.join(columns)}")
+        rows = {row["id"]: row for row in reader}
+    for row in rows.values():
+        if row["id"] not in ids or not (row["reason"] or "").strip():
+            raise SystemExit(f"error: {path}: row {row['id']} has no mutant or no reason")
+    return rows
 
 
 def check_committed(path):
@@ -82,13 +79,13 @@ def check_committed(path):
         raise SystemExit(f"error: {relative} differs from the last commit")
 
 
-def copy_tree(directory, revision):
+def copy_tree(directory, revision, folders=("rtl", "dv")):
     shutil.rmtree(directory, ignore_errors=True)
     if revision:
-        mutate.export_tree(directory, revision)
+        mutate.export_tree(directory, revision, folders)
         return
     ignore = shutil.ignore_patterns("__pycache__", "obj_dir", "*.vcd", "*.fst")
-    for folder in ("rtl", "dv"):
+    for folder in folders:
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(directory, folder), ignore=ignore)
 
 
@@ -119,18 +116,18 @@ def read_text(path):
         return handle.read()
 
 
-def run_test(row, directory, arguments):
+def run_command(command, directory, log_name, arguments, watch):
     environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     environment["BUILD_ROOT"] = "build"
-    log_path = os.path.join(directory, "test.log")
+    log_path = os.path.join(directory, log_name)
     deadline = time.monotonic() + arguments.time_limit
     with open(log_path, "w", encoding="utf-8") as log:
-        log.write(f"$ {row['test']}\n")
+        log.write(f"$ {command}\n")
         log.flush()
 
         # own process group, so a time-out or an early kill ends the whole test
         process = subprocess.Popen(
-            row["test"],
+            command,
             shell=True,
             cwd=directory,
             env=environment,
@@ -148,7 +145,7 @@ def run_test(row, directory, arguments):
                 pass
             if time.monotonic() > deadline:
                 stop = "time-out"
-            elif arguments.first_kill and killed(directory, read_text(log_path)):
+            elif watch and killed(directory, read_text(log_path)):
                 stop = "killed"
         if stop:
             try:
@@ -158,6 +155,32 @@ def run_test(row, directory, arguments):
             process.wait()
             return stop, None
     return None, code
+
+
+def prove(row, proof, directory, arguments):
+    top = proof["top"]
+    if not re.search(rf"^module\s+{top}\b", read_text(os.path.join(directory, row["file"])), re.MULTILINE):
+        return "not proved", f"{row['file']} does not hold module {top}"
+    gold = os.path.join(directory, "gold")
+    copy_tree(gold, arguments.revision, ("rtl",))
+    config = []
+    for side, tree in (("gold", gold), ("gate", directory)):
+        sources = [os.path.join(tree, path) for path in mutate.unit_sources(row["unit"], tree) if path.endswith(".sv")]
+        config += [f"[{side}]", f"read_slang {' '.join(sources)} --top {top}", f"prep -top {top}", ""]
+    unmatched = [f"{side}-nomatch {name}" for name in proof["unmatched"].split() for side in ("gold", "gate")]
+    config += [f"[match {top}]"] + unmatched
+    config += ["", f"[strategy {proof['strategy']}]", f"use {proof['strategy']}", f"depth {proof['depth']}"]
+    with open(os.path.join(directory, "proof.eqy"), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(config) + "\n")
+
+    # both the exit code and the summary line must report the proof
+    stop, code = run_command("eqy -f -d proof proof.eqy", directory, "proof.log", arguments, False)
+    method = f"eqy {proof['strategy']} depth {proof['depth']}"
+    if stop:
+        return "time-out", f"{method} stopped after {arguments.time_limit} s"
+    if code == 0 and "Successfully proved designs equivalent" in read_text(os.path.join(directory, "proof.log")):
+        return "equivalent", method
+    return "not proved", f"{method} exit {code}, see proof.log"
 
 
 def run_row(row, arguments):
@@ -178,12 +201,15 @@ def run_row(row, arguments):
             result.update(status="build error", detail="lint, see lint.log", seconds=time.monotonic() - start)
             return result
 
-    stop, code = run_test(row, directory, arguments)
+    stop, code = run_command(row["test"], directory, "test.log", arguments, arguments.first_kill)
     result["seconds"] = time.monotonic() - start
     if stop == "time-out":
         result.update(status="time-out", detail=f"stopped after {arguments.time_limit} s")
     elif stop == "killed":
         result.update(status="killed", detail="stopped at the first failed check")
+    elif code == 0 and row["id"] in arguments.proofs:
+        result["status"], result["detail"] = prove(row, arguments.proofs[row["id"]], directory, arguments)
+        result["seconds"] = time.monotonic() - start
     elif code == 0:
         result["status"] = "survived"
     else:
@@ -206,6 +232,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "table.csv"))
     parser.add_argument("--waivers", default=os.path.join(ROOT, "dv", "mutants", "waivers.csv"))
+    parser.add_argument("--proofs", default=os.path.join(ROOT, "dv", "mutants", "proofs.csv"))
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--time-limit", type=int)
     parser.add_argument("--revision", help="copy rtl/ and dv/ from this commit instead of the working tree")
@@ -222,10 +249,17 @@ def main():
     rows = mutate.read_table(arguments.table)
     if not rows:
         raise SystemExit(f"error: {arguments.table} has no rows")
-    waivers = read_waivers(arguments.waivers, {row["id"] for row in rows})
+    ids = {row["id"] for row in rows}
+    waivers = read_reasons(arguments.waivers, ["id", "reason"], ids)
+    proofs = read_reasons(arguments.proofs, PROOF_COLUMNS, ids)
+    if len(waivers) > MAX_WAIVERS or set(waivers) & set(proofs):
+        raise SystemExit(f"error: at most {MAX_WAIVERS} waivers are allowed, and a proved row is not waived")
+    if any(proof["strategy"] not in ("sat", "sby") or not proof["depth"].isdigit() for proof in proofs.values()):
+        raise SystemExit(f"error: {arguments.proofs}: the strategy must be sat or sby, with a numeric depth")
+    arguments.proofs = proofs
     if arguments.ids:
         wanted = set(arguments.ids.split(","))
-        unknown = wanted - {row["id"] for row in rows}
+        unknown = wanted - ids
         if unknown:
             raise SystemExit(f"error: no mutant {', '.join(sorted(unknown))}")
         rows = [row for row in rows if row["id"] in wanted]
@@ -259,15 +293,15 @@ def main():
             f"{result['seconds']:5.0f}s  {row['file']}:{row['line']}  {result['detail']}".rstrip()
         )
         if result["status"] == "waived":
-            print(f"     waived: {waivers[row['id']]}")
+            print(f"     waived: {waivers[row['id']]['reason'].strip()}")
     print(f"wall time {time.monotonic() - started:.0f} s with {arguments.jobs} in parallel")
 
-    killed_count = sum(result["status"] == "killed" for result in results)
-    survived = sum(result["status"] in ("survived", "waived") for result in results)
-    unwaived = sum(result["status"] == "survived" for result in results)
-    not_run = sum(result["status"] in NOT_RUN for result in results)
-    print(f"mutants: {killed_count} killed, {survived} survived, {not_run} not run")
-    return 0 if unwaived == 0 and not_run == 0 else 1
+    counts = {status: sum(result["status"] == status for result in results) for status in RESULTS}
+    not_run = sum(counts[status] for status in NOT_RUN)
+    survived = counts["survived"] + counts["not proved"] + counts["waived"]
+    proved = counts["equivalent"]
+    print(f"mutants: {counts['killed']} killed, {proved} equivalent, {survived} survived, {not_run} not run")
+    return 0 if survived == counts["waived"] and not_run == 0 else 1
 
 
 if __name__ == "__main__":

@@ -4,7 +4,7 @@ Every row of `table.csv` is a deliberate test bug. It is a one-line RTL fault th
 repository, never in the design, to measure whether the unit tests notice it. The first 30 lines were drawn once with
 `shuf` across the fetch, scalar, vector, window, stream and host units, 15 in control logic and 15 in the datapath.
 Rows 32 to 41 were drawn later from the pixel slot and the data memory, five per unit, with five control and five
-datapath rows in all.
+datapath rows in all, and rows 42 to 46 from the DMA engine, three in control logic and two in the datapath.
 
 ## Table
 
@@ -34,13 +34,12 @@ removes the rows whose text is gone, and skips lines that already have a row. A 
 changes of its file since the table was last committed, and when that line was edited it takes the one line elsewhere
 that still holds its text. `draw.sh 0 0` moves the rows without drawing. The table must be committed again before the
 new rows are run. Rows 32 to 36 were drawn with
-`draw.sh 3 2 pixel` and rows 37 to 41 with `draw.sh 2 3 dmem`.
+`draw.sh 3 2 pixel`, rows 37 to 41 with `draw.sh 2 3 dmem` and rows 42 to 46 with `draw.sh 3 2 dma`.
 
 The units, their files and their lint sources are listed in `mutate.py`. A unit is linted with the waivers and
 packages of its own testbench, every wrapper in `rtl/common` and every file of the unit. Verilator drops the modules
 that the top does not use, so a wrapper added to a unit later needs no change here. The DMA unit is listed by pattern
-(every file in `rtl/dma` except packages) because its file list is not settled yet. Its rows are drawn once its unit
-testbench passes.
+(every file in `rtl/dma` except packages).
 
 Blank, comment, declaration, port, instance, `begin`/`end`, loop header and reset-condition lines are never candidates,
 and neither are the lint sinks for unused fields. A line is control when it is an `if` condition, when its expression
@@ -84,18 +83,67 @@ testbench builds of killed rows are deleted.
 | Result | Meaning | Counts as |
 | ------ | ------- | --------- |
 | killed | The test failed on a check, an assertion or its own cycle watchdog | killed |
-| survived | The test passed | survived, unless waived |
-| waived | The test passed and the row is listed in `waivers.csv` | not a failure |
+| equivalent | The test passed and the row was proved equivalent to the design | equivalent |
+| survived | The test passed and the row has no proof | survived, unless waived |
+| not proved | The test passed and the row's proof failed or could not run | survived |
+| waived | The test passed and the row is listed in `waivers.csv` | survived, not a failure |
 | not applied | The old text is not at that line | not run |
 | build error | The copy does not lint or the test did not build | not run |
-| time-out | The wall-clock limit was reached | not run |
+| time-out | The wall-clock limit was reached by the test or the proof | not run |
 | error | The test failed without a check, assertion or build message | not run |
 
-The run ends with `mutants: N killed, N survived, N not run` and fails when any row survived without a waiver or could
-not run. `--revision REV` takes the copy from a commit instead of the working tree, `--ids` runs a subset, and
-`--baseline` first runs every test once without a mutant and stops if one of them fails.
+The run ends with `mutants: N killed, N equivalent, N survived, N not run` and fails when any row survived without a
+waiver or could not run. `--revision REV` takes the copy from a commit instead of the working tree, `--ids` runs a
+subset, and `--baseline` first runs every test once without a mutant and stops if one of them fails.
+
+## Proofs
+
+A survivor whose fault cannot change what its module does is proved equivalent to the design by eqy.
+Each such row has one line in `proofs.csv`.
+
+| Column | Contents |
+| ------ | -------- |
+| `id` | Row of `table.csv` |
+| `top` | Module compared, which must contain the row's line |
+| `unmatched` | Signals left unmatched on both sides, separated by spaces |
+| `strategy` | eqy strategy, `sat` or `sby` |
+| `depth` | Step limit of the strategy |
+| `reason` | Why the fault cannot reach an output or a matched register |
+
+The proof runs only after the row's test has passed. The unchanged `rtl/` is copied to `gold/` in the row's directory,
+from the same commit as the mutated copy when `--revision` is given. `proof.eqy` in the row's directory reads the
+unit's sources from `gold/` as the gold design and from the mutated copy as the gate design, both with the row's top
+module, and `proof.log` holds the output of eqy. The row is equivalent only when eqy exits with 0 and its log reports
+the designs equivalent. Any other ending is `not proved`, and the proof has the same wall-time limit as the test.
+
+Both strategies prove each partition by induction, and a partition that needs more steps than the depth is left
+unknown and fails the proof. The strategy and depth are printed with every proof result. An unmatched signal must be
+internal to the top module, because every output and every register that is not listed is proved equal.
 
 ## Waivers
 
-`waivers.csv` holds at most two rows, as `id,reason`. A survivor may be waived only with a written reason, for example
-that it was proved equivalent to the design. Every other survivor needs a new test case in its unit testbench.
+`waivers.csv` holds at most two rows, as `id,reason`, and a row with a proof is never waived. A survivor may be waived
+only with a written reason, for example that it changes only a state that the specification leaves undefined, which
+eqy cannot prove. Every other survivor needs a new test case in its unit testbench.
+
+## Results
+
+Rows 1 to 41 were run with `make mutants JOBS=2 MUTANT_FLAGS=--ci`, which took 1034 s of wall time. Row 13 has left
+the table because its line was edited.
+
+| Unit | Rows | Killed | Equivalent | Waived |
+| ---- | ---- | ------ | ---------- | ------ |
+| fetch | 4 | 4 | 0 | 0 |
+| scalar | 8 | 8 | 0 | 0 |
+| vector | 4 | 4 | 0 | 0 |
+| window | 4 | 3 | 0 | 1 (row 6) |
+| stream | 5 | 5 | 0 | 0 |
+| host | 4 | 4 | 0 | 0 |
+| pixel | 5 | 4 | 0 | 1 (row 32) |
+| dmem | 5 | 4 | 1 (row 38) | 0 |
+| all | 39 | 36 | 1 | 2 |
+
+The DMA rows 42 to 46 are not counted yet, because the DMA testbench fails 5 of its 18 tests on the unchanged design
+(the FIFO checker's assertion that no push or pop meets a clear). With `--ci` every DMA row would stop at that
+assertion. Run to the end with `make mutants MUTANT_FLAGS="--ids 42,43,44,45,46"`, every DMA row failed at least 5 more
+tests than the unchanged design.
