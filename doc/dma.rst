@@ -114,9 +114,9 @@ in address order, each as long as possible: at most 16 beats, no more than the b
 4 KB boundary of the system address. A transfer of 40 beats from 0x1000_0fc0 therefore issues bursts of 4, 16,
 16 and 4 beats. The system address wraps at 4 GB.
 
-The read side keeps at most four read bursts outstanding, counted from the cycle ``arvalid`` rises to the last R
-beat. An AR is offered only when the buffer has room for every beat of its burst, so the engine never stalls the
-read data channel.
+The read side keeps at most four read bursts outstanding. A read burst counts as outstanding from the cycle
+``arvalid`` rises up to and including the cycle of its last R beat. An AR is offered only when the buffer has room
+for every beat of its burst, so the engine never stalls the read data channel.
 
 In direction 3 an AW is offered only when every beat of its burst is in the buffer, so its W beats never wait for
 the data memory. W beats of a burst are offered only after its AW has been accepted, in order, with ``wlast`` on
@@ -172,7 +172,9 @@ DMA soft reset
 
 ``CTRL.DMA_RESET`` stops the transfer and starts a drain that keeps the AXI4 bus and the data-memory port
 consistent. The counters that run the drain (read bursts outstanding, W beats owed to accepted AWs and write
-bursts awaiting B) are reset by ``rst_n`` only. From the cycle the bit is seen:
+bursts awaiting B) are reset by ``rst_n`` only. The host applies a ``CTRL`` write in the cycle before it raises
+``bvalid``, and the engine sees the new value of ``CTRL.DMA_RESET`` from the cycle in which ``bvalid`` rises. From
+the cycle the bit is seen:
 
 * no new AR or AW is offered, and no new data-memory request, instruction memory write or shadow write
 * ``rready`` and ``bready`` stay high and the data and responses are discarded
@@ -183,10 +185,35 @@ bursts awaiting B) are reset by ``rst_n`` only. From the cycle the bit is seen:
 * the staging buffer is emptied
 
 While the bit is 1 the arbiter holds the DMA port's ready low, so a data-memory request offered at that time is
-taken only after the bit is cleared. The drain ends in the first cycle in which ``CTRL.DMA_RESET`` is 0, no read
-or write burst is outstanding, no W beat is owed and no internal access is offered or inside the arbiter.
-``STATUS[3]`` reads 1 until then. The transfer that was stopped ends with neither ``DONE`` nor ``ERROR``, and
-``BUSY`` falls when the drain ends. ``START`` is accepted from that cycle on.
+taken only after the bit is cleared. The drain is complete in the first cycle in which the engine sees
+``CTRL.DMA_RESET`` at 0, no read or write burst is outstanding, no W beat is owed and no internal access is offered
+or inside the arbiter. The engine registers this condition, and the drain ends in the next cycle. ``STATUS[3]``
+and ``BUSY`` read 1 up to the cycle in which the drain is complete and fall in the cycle in which it ends. A
+``START`` write that takes effect in that cycle or later is accepted, and one that takes effect earlier is
+ignored. The transfer that was stopped ends with neither ``DONE`` nor ``ERROR``.
+
+.. list-table:: End of a drain held by its last R beat in cycle t, with ``CTRL.DMA_RESET`` already 0
+   :header-rows: 1
+
+   * - Cycle
+     - Read bursts outstanding
+     - ``STATUS[3]`` and ``BUSY``
+     - ``START`` write taking effect in this cycle
+   * - t
+     - 1
+     - 1
+     - ignored
+   * - t+1
+     - 0 (drain complete)
+     - 1
+     - ignored
+   * - t+2
+     - 0 (drain ended)
+     - 0
+     - accepted
+
+When nothing is left outstanding, the write that clears ``CTRL.DMA_RESET`` decides the end. The engine sees the
+bit at 0 in the cycle in which ``bvalid`` rises, and ``STATUS[3]`` reads 0 from the next cycle.
 
 A transfer whose finish pulse falls in the first cycle of ``CTRL.DMA_RESET`` had already ended, and its outcome
 is reported.
@@ -194,11 +221,18 @@ is reported.
 Implementation notes
 --------------------
 
-The start checks work on the registered command, so the 29-bit end-address compare has a cycle of its own. The
-AR and AW paths compute the next burst length from the low eight bits of the beat address and the beats left,
-and the address and count updates are the only wide adds on them. The staging buffer maps to two
-``fakeregfile_64x64`` macros. Each launched RAM read is captured in the next cycle into the output FIFO, which
-always has room for it.
+The start checks work on the registered command, so the 29-bit end-address compare has a cycle of its own. The AR
+and AW paths compute the next burst length from the low eight bits of the beat address and the beats left, and the
+address and count updates are the only wide adds on them.
+
+The end of a drain is registered to keep a timing path short. The host decides a ``START`` write from ``BUSY`` and
+the drain flag, and a drain flag that fell in the cycle the drain is complete would put the idle terms of the read
+side, the write side and the target stage on the host's register write path. This costs one cycle at the end of
+every drain.
+
+The staging buffer maps to two ``fakeregfile_64x64`` macros. Each launched RAM read is captured in the next cycle
+into the output FIFO, which always has room for it. A clear of the buffer discards a read still in flight, and the
+FIFO shows no beat while the clear is asserted, because the FIFO must see no push or pop in a cycle of its clear.
 
 The unit's ports are listed in :doc:`microarchitecture`, section ``fbd_dma``.
 
@@ -254,6 +288,9 @@ failing one must be written, the failing one must not, and each later burst may 
      - 150 transfers each, random direction, length, addresses near 4 KB boundaries, delays and errors
    * - random with resets, seeds 5 to 8
      - as above, with a soft reset at a random cycle of one transfer in five
+   * - soft reset in a slow write
+     - direction 3, 128 beats with ``wready`` in one cycle of four, reset 1 to 4 cycles after the 17th to 30th W
+       beat is taken (56 placements), each followed by a direction-3 transfer of 17 beats
 
 .. list-table:: Results of ``make test`` (``unit_dma``)
    :header-rows: 1
@@ -261,9 +298,32 @@ failing one must be written, the failing one must not, and each later burst may 
    * - Measure
      - Result
    * - tests passed
-     - 18 of 18
+     - 19 of 19
    * - maximum read bursts outstanding seen
      - 4 (limit 4)
 
-The top-level harness does not yet drive DMA transfers, so the wiring through ``fbd_host`` and ``fbd_top`` is
-checked by ``make lint`` and ``make elab`` only.
+The wiring through ``fbd_host`` and ``fbd_top`` is exercised by the top-level tests, which program the channel
+through the host's AXI4-Lite port against a system-memory model on the AXI4 master port.
+
+.. list-table:: Top-level DMA tests
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``dma_program_tables``
+     - program and gamma tables loaded with the core halted, then a frame through the line program
+   * - ``dma_dmem_lengths``
+     - 1, 16, 17 and 40 beats into and out of the data memory, the last across 4 KB boundaries
+   * - ``dma_error_response``
+     - ``SLVERR`` on a read beat and ``DECERR`` on a write burst, then a clean transfer
+   * - ``dma_start_checks``
+     - ``START`` while busy, ``HALT``, ``RANGE``, zero beats, and a run command during a program load
+   * - ``dma_soft_reset``
+     - ``CTRL.DMA_RESET`` written after the 17th to 30th beat of a 128-beat transfer each way, a ``START``
+       during the drain that must be ignored, then a transfer that must run in full
+   * - ``dma_reset_first_cycle``
+     - a ``START`` write taking effect 0 to 3 cycles after the last R beat of a drain
+   * - ``dma_traffic_program``
+     - random transfers beside a program of loads, stores and atomics, with the cycle count of the run unchanged
+   * - ``refline_dma_traffic``
+     - the reference line program with DMA transfers into the data memory running beside it

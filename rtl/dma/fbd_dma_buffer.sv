@@ -86,8 +86,14 @@ module fbd_dma_buffer
       .read_data    (ram_read_data)
   );
 
-  // Every launched read is captured in the next cycle, so the stage must never
-  // refuse it. A read in flight during a clear is dropped by the stage.
+  logic stage_push;
+  logic stage_valid;
+
+  // A read still in flight when the clear arrives is discarded here, and no beat is
+  // shown during a clear, because the stage must see no push or pop in that cycle.
+  assign stage_push = read_data_valid_q && !clear;
+  assign pop_valid  = stage_valid && !clear;
+
   fbd_fifo #(
       .WIDTH(AXI_DATA_BITS),
       .DEPTH(STAGE_DEPTH)
@@ -95,17 +101,17 @@ module fbd_dma_buffer
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
-      .push_valid(read_data_valid_q),
+      .push_valid(stage_push),
       .push_ready(stage_push_ready),
       .push_data (ram_read_data),
-      .pop_valid (pop_valid),
-      .pop_ready (pop_ready),
+      .pop_valid (stage_valid),
+      .pop_ready (pop),
       .pop_data  (pop_data),
       .count     (stage_count),
       .free_count(stage_free)
   );
 
-  assign empty = ram_empty && !read_data_valid_q && !pop_valid;
+  assign empty = ram_empty && !read_data_valid_q && !stage_valid;
 
   // credits, beats not yet held or reserved
   always_ff @(posedge clk or negedge rst_n) begin

@@ -727,7 +727,7 @@ TOP_TEST(dma_reset_first_cycle) {
 
   // the gap counts cycles from the last R beat to the cycle the START write takes effect
   for (int gap = 0; gap < 4; ++gap) {
-    const bool accepted = gap >= 1;
+    const bool accepted = gap >= 2;
     const std::string name = "START " + std::to_string(gap) + " cycles after the last R beat of the drain";
     const uint32_t source = 0x74000000u + 16 * static_cast<uint32_t>(gap);
     std::vector<uint8_t> next = random_bytes(bench, 16);

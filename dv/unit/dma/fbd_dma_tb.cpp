@@ -196,6 +196,7 @@ class Bench {
   uint32_t max_reads_total = 0;
   uint64_t zero_strobe_beats = 0;
   uint64_t beats_moved = 0;
+  uint32_t w_beats_taken = 0;
 
   explicit Bench(VerilatedContext* context) : context_(context), top_(new Vfbd_dma{context}) {}
   ~Bench() { top_->final(); }
@@ -277,6 +278,7 @@ class Bench {
     write_error_cycle = -1;
     reset_cycle = -1;
     max_reads = 0;
+    w_beats_taken = 0;
     r_index_ = 0;
     b_index_ = 0;
     aw_index_ = 0;
@@ -486,6 +488,7 @@ class Bench {
     if (w_new && after_reset() && strobe != 0) error("W beat offered after the soft reset with wstrb 0x%04x", strobe);
     w_waiting_ = top.m_axi_wvalid && !top.m_axi_wready;
     if (top.m_axi_wvalid && top.m_axi_wready) {
+      w_beats_taken++;
       if (write_queue_.empty()) {
         error("W beat without an accepted AW");
       } else {
@@ -928,6 +931,57 @@ void test_reset_mid_burst(Bench& bench) {
   for (int direction = 0; direction < 4; direction++) reset_in_burst(bench, direction, 12);
 }
 
+// soft reset at four phases after W beat 17 to 30 of a slow write
+void test_reset_slow_write(Bench& bench) {
+  const uint32_t internal = 0x9000;
+  const uint32_t system = 0x71000000u;
+  const uint32_t beats = 128;
+  int with_zero_strobes = 0;
+  for (uint32_t taken = 17; taken <= 30; taken++)
+    for (int delay = 0; delay < 4; delay++) {
+      bench.pace = Pace();
+      bench.pace.w = 25;
+      Snapshot before = take_snapshot(bench);
+      uint64_t zero_before = bench.zero_strobe_beats;
+      bench.begin_transfer_observation();
+      bench.watchdog_start = bench.cycle;
+      int finishes = bench.finishes;
+      bench.command = make_command(FROM_DMEM, system, internal, beats);
+      bench.start = true;
+      bench.tick();
+      bench.start = false;
+      bool reached = bench.run_until([&] { return bench.w_beats_taken == taken; });
+      bench.expect(reached, "W beat %u never taken", taken);
+      bench.run(delay);
+      bench.dma_reset = true;
+      bench.run(2);
+      bench.dma_reset = false;
+      bench.expect(bench.run_until([&] { return !bench.draining && !bench.busy; }), "drain did not finish");
+      bench.expect(bench.finishes == finishes, "finish pulse for a transfer ended by the soft reset");
+      bench.expect(bench.slave_idle(), "system memory traffic left after the drain");
+      if (bench.zero_strobe_beats > zero_before) with_zero_strobes++;
+
+      // every beat written before the reset holds its own data-memory beat
+      for (uint32_t beat = 0; beat < beats; beat++) {
+        uint32_t address = system + 16 * beat;
+        auto written = bench.system_written.find(address);
+        if (written == bench.system_written.end()) continue;
+        auto old = before.system_written.find(address);
+        if (old != before.system_written.end() && old->second == written->second) continue;
+        if (written->second != before.dmem[internal / 16 + beat]) {
+          bench.error("reset after W beat %u: system beat 0x%08x holds wrong data", taken, address);
+          break;
+        }
+      }
+
+      // a stale beat left in the buffer would show up in the next transfer
+      bench.pace = random_pace(bench);
+      run_transfer(bench, make_command(FROM_DMEM, 0x72000ff0u, 0xa000, 17));
+    }
+  bench.expect(with_zero_strobes > 0, "no placement left W beats owed to send with wstrb zero");
+  std::printf("  placements with W beats sent with wstrb zero: %d of 56\n", with_zero_strobes);
+}
+
 void test_reset_at_start(Bench& bench) {
   // soft reset while idle, and in the check cycle of a transfer
   bench.pace = Pace();
@@ -1025,6 +1079,7 @@ int main(int argc, char** argv) {
     tests.push_back({"random seed " + std::to_string(seed), [](Bench& b) { test_random(b, 150, false); }});
   for (int seed = 5; seed <= 8; seed++)
     tests.push_back({"random with resets seed " + std::to_string(seed), [](Bench& b) { test_random(b, 150, true); }});
+  tests.push_back({"soft reset in a slow write", test_reset_slow_write});
 
   int passed = 0, failed = 0;
   uint64_t seed = 1;
