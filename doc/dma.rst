@@ -87,7 +87,9 @@ the engine. ``BUSY`` rises in the next cycle, and ``DONE``, ``ERROR``, ``ERROR_W
 
 The start checks are made in the cycle after ``START``, before any traffic, in this order:
 
-1. ``HALT`` when the direction is 0 and ``STATUS.HALTED`` is 0 in that cycle. ``DMA_ERROR_ADDR`` stays 0.
+1. ``HALT`` when the direction is 0 and the core is not halted in that cycle. The core counts as halted when
+   ``STATUS.HALTED`` is 1, ``CTRL.CORE_RESET`` is 0 and no run command is on its way to the core.
+   ``DMA_ERROR_ADDR`` stays 0.
 2. ``RANGE`` when the beat-aligned internal address (``DMA_DST`` for directions 0 to 2, ``DMA_SRC`` for 3) plus
    16 times the beat count exceeds the size of that memory. ``DMA_ERROR_ADDR`` is the beat-aligned internal
    address.

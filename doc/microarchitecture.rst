@@ -568,7 +568,7 @@ low.
    * - ``host_dma_core_halted``
      - in
      - 1
-     - ``STATUS.HALTED``
+     - ``STATUS.HALTED`` with the core out of its soft reset and no run pulse
    * - ``dma_host_busy``
      - out
      - 1
