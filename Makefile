@@ -44,6 +44,11 @@ MUTANT_FLAGS ?=
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) $(MUTANT_FLAGS)
 
+# every test first passes without a mutant, then each test stops at its first failed check
+.PHONY: mutants-ci
+mutants-ci:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --ci --baseline
+
 refline:
 	$(PYTHON) dv/scripts/refline_target.py --build $(BUILD)
 
@@ -52,5 +57,6 @@ define newline
 
 endef
 
+include dv/coverage/coverage.mk
 include tools/synthesis.mk
 include tools/simulator.mk

@@ -7,6 +7,7 @@
 #include "Vfbd_top.h"
 #include "Vfbd_top__Dpi.h"
 #include "verilated.h"
+#include "../coverage/fbd_coverage.h"
 
 #ifndef FBD_LANES
 #define FBD_LANES 32
@@ -404,6 +405,7 @@ Bench::Bench(const std::string &test, uint64_t seed, int argc, char **argv)
 
 Bench::~Bench() {
   top_->final();
+  write_coverage(context_.get());
   active_bench = nullptr;
 }
 

@@ -2,6 +2,7 @@ ROOT ?= $(abspath ../../..)
 LANES ?= 32
 ROWS ?= 5
 LINE ?= 4096
+VERILATOR ?= verilator
 DIR ?= $(ROOT)/build/tests/top_l$(LANES)r$(ROWS)m$(LINE)
 
 RTL_FILES := $(shell cd $(ROOT) && grep -hE '\.s?vh?$$' rtl/fbd_top.f dv/sva/checkers.f)
@@ -18,6 +19,6 @@ VERILATOR_FLAGS := --cc --exe --build -j 4 --assert --x-assign unique --x-initia
 $(DIR)/fbd_top_tests: $(addprefix $(ROOT)/,$(RTL_FILES)) $(ROOT)/rtl/fbd_top.f $(ROOT)/dv/sva/checkers.f \
   $(ROOT)/dv/tb/fbd_trace_probe.sv $(CPP_FILES) $(HEADERS)
 	mkdir -p $(DIR)
-	cd $(ROOT) && verilator $(VERILATOR_FLAGS) --Mdir $(DIR)/obj -o ../fbd_top_tests \
+	cd $(ROOT) && $(VERILATOR) $(VERILATOR_FLAGS) --Mdir $(DIR)/obj -o ../fbd_top_tests \
 	  -f rtl/fbd_top.f -f dv/sva/checkers.f dv/tb/fbd_trace_probe.sv $(CPP_FILES) > $(DIR)/build.log 2>&1 \
 	  || { tail -40 $(DIR)/build.log; exit 1; }

@@ -10,6 +10,7 @@
 
 #include "Vfbd_common_tb.h"
 #include "verilated.h"
+#include "../../coverage/fbd_coverage.h"
 
 namespace {
 
@@ -56,7 +57,10 @@ class Bench {
     top_->eval();
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    fbd::write_coverage(top_->contextp());
+  }
 
   Vfbd_common_tb* top() { return top_.get(); }
 

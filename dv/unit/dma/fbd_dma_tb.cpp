@@ -16,6 +16,7 @@
 
 #include "Vfbd_dma.h"
 #include "verilated.h"
+#include "../../coverage/fbd_coverage.h"
 
 namespace {
 
@@ -199,7 +200,10 @@ class Bench {
   uint32_t w_beats_taken = 0;
 
   explicit Bench(VerilatedContext* context) : context_(context), top_(new Vfbd_dma{context}) {}
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    fbd::write_coverage(top_->contextp());
+  }
 
   void error(const char* format, ...) {
     char text[512];

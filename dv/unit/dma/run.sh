@@ -20,7 +20,7 @@ sources=(
 )
 mkdir -p "$directory"
 
-if ! verilator --cc --exe --build -j 2 --assert -Wall \
+if ! ${VERILATOR:-verilator} --cc --exe --build -j 2 --assert -Wall \
   --x-assign unique --x-initial unique \
   --top-module fbd_dma --Mdir "$directory" -o Vfbd_dma \
   -CFLAGS "-O1 -std=c++17" \

@@ -15,6 +15,7 @@
 #include "dmem_types.h"
 #include "transaction_checker.h"
 #include "verilated.h"
+#include "../../coverage/fbd_coverage.h"
 
 using namespace dmem;
 
@@ -85,7 +86,10 @@ class Bench {
     checker.reset(new TransactionChecker([this](const std::string& text) { error("[transaction] " + text); }));
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    fbd::write_coverage(top_->contextp());
+  }
 
   void error(const std::string& text) {
     if (errors.size() < kMaxReported) std::printf("  %s\n", text.c_str());

@@ -32,7 +32,7 @@ for lanes in 32 16; do
   directory=$output/$name
   mkdir -p "$directory"
 
-  if ! verilator --cc --exe --build -j 4 --assert -Wall \
+  if ! ${VERILATOR:-verilator} --cc --exe --build -j 4 --assert -Wall \
     --x-assign unique --x-initial unique \
     -GLANES="$lanes" \
     --top-module fbd_dmem --Mdir "$directory" -o Vfbd_dmem \

@@ -8,6 +8,7 @@
 
 #include "Vfbd_dmem.h"
 #include "verilated.h"
+#include "../../coverage/fbd_coverage.h"
 
 namespace {
 
@@ -247,7 +248,10 @@ struct Event {
 class Bench {
  public:
   explicit Bench(VerilatedContext* context) : top_(new Vfbd_dmem{context}) {}
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    fbd::write_coverage(top_->contextp());
+  }
 
   std::unique_ptr<Vfbd_dmem> top_;
   ArbiterModel model;

@@ -10,6 +10,7 @@
 
 #include "Vfbd_fetch_tb.h"
 #include "verilated.h"
+#include "../../coverage/fbd_coverage.h"
 
 namespace {
 
@@ -806,7 +807,10 @@ class Bench {
     dut_->eval();
   }
 
-  ~Bench() { dut_->final(); }
+  ~Bench() {
+    dut_->final();
+    fbd::write_coverage(dut_->contextp());
+  }
 
   void load(const std::vector<Bundle>& image) {
     image_ = image;
@@ -1215,13 +1219,11 @@ int main(int argc, char** argv) {
   uint32_t seed = 1;
   int random_images = 400;
   std::string trace;
-  std::string coverage_file = "coverage.dat";
   for (int i = 1; i < argc; i++) {
     const std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) seed = static_cast<uint32_t>(std::stoul(arg.substr(6)));
     if (arg.rfind("+images=", 0) == 0) random_images = std::stoi(arg.substr(8));
     if (arg.rfind("+trace=", 0) == 0) trace = arg.substr(7);
-    if (arg.rfind("+coverage=", 0) == 0) coverage_file = arg.substr(10);
   }
 
   std::mt19937 rng(seed);
@@ -1305,9 +1307,6 @@ int main(int argc, char** argv) {
       stats.cycles, stats.issued, stats.stall_cycles, stats.buffer_served, stats.imem_served,
       stats.pushes, stats.redirects, stats.overflow_faults, stats.nest_faults, stats.range_faults,
       stats.budget_stops, stats.resets);
-#if VM_COVERAGE
-  context->coveragep()->write(coverage_file.c_str());
-#endif
   for (const auto& name : tally.failures) std::printf("fetch: failed %s\n", name.c_str());
   std::printf("fetch: %d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;

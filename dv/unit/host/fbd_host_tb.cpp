@@ -14,6 +14,7 @@
 #include "Vfbd_host.h"
 #include "Vfbd_host___024root.h"
 #include "verilated.h"
+#include "../../coverage/fbd_coverage.h"
 
 namespace {
 
@@ -823,7 +824,10 @@ class Bench {
     top_->eval();
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    fbd::write_coverage(top_->contextp());
+  }
 
   Vfbd_host* top() { return top_.get(); }
   Result& result() { return result_; }
@@ -902,6 +906,8 @@ class Bench {
   }
 
   uint64_t responses(int code) const { return code == kSlvErr ? slverr_count_ : okay_count_; }
+  uint64_t accepted_together() const { return accepted_together_; }
+  uint64_t writes_answered_first() const { return writes_answered_first_; }
   uint64_t dmem_requests() const { return dmem_requests_; }
   void set_dmem_latency(int low, int high) {
     dmem_latency_low_ = low;
@@ -1273,13 +1279,19 @@ class Bench {
 
   void sample_handshakes() {
     auto* t = top_.get();
+    bool write_held_now = false;
     if (write_) {
       const bool held = write_->aw_done && write_->w_done;
       if (t->s_axil_awvalid && t->s_axil_awready) write_->aw_done = true;
       if (t->s_axil_wvalid && t->s_axil_wready) write_->w_done = true;
-      if (!held && write_->aw_done && write_->w_done) write_->held_cycle = cycle_;
+      if (!held && write_->aw_done && write_->w_done) {
+        write_->held_cycle = cycle_;
+        write_held_now = true;
+      }
     }
-    if (read_ && t->s_axil_arvalid && t->s_axil_arready) read_->aw_done = true;
+    const bool read_accepted = read_ && t->s_axil_arvalid && t->s_axil_arready;
+    if (read_accepted) read_->aw_done = true;
+    if (read_accepted && write_held_now) accepted_together_++;
     b_handshake_ = t->s_axil_bvalid && t->s_axil_bready;
     r_handshake_ = t->s_axil_rvalid && t->s_axil_rready;
     shadow_taken_ = t->host_pixel_gamma_write && gamma_ready_;
@@ -1446,6 +1458,7 @@ class Bench {
     const Access* read = (r_rose && read_) ? &read_->access : nullptr;
     const Access* read_start = (port_read && read_) ? &read_->access : nullptr;
     if (b_rose && !write_) result_.fail("write response with no write");
+    if (b_rose && read_ && !rvalid_prev_ && !r_rose) writes_answered_first_++;
     if (r_rose && !read_) result_.fail("read response with no read");
     if (port_read && !read_) result_.fail("instruction memory read with no host read");
 
@@ -1574,6 +1587,8 @@ class Bench {
   bool rvalid_prev_ = false;
   uint64_t okay_count_ = 0;
   uint64_t slverr_count_ = 0;
+  uint64_t accepted_together_ = 0;
+  uint64_t writes_answered_first_ = 0;
 
   bool dmem_busy_ = false;
   bool dmem_respond_ = false;
@@ -2200,6 +2215,120 @@ void case_dmem_reset_in_traffic(Bench& bench) {
   }
 }
 
+// A read and a write of every kind are offered together and accepted in the same cycle, once from an idle bus
+// and once from the first cycle after a system reset. Either may take effect first, and the model follows the
+// order of the responses, so a read must return its own location as it stands before or after the write.
+void case_read_write_together(Bench& bench) {
+  bench.activity() = Activity();
+  bench.activity().force_halted = true;
+  auto& rng = bench.rng();
+  constexpr int kReadKinds = 9;
+  constexpr int kWriteKinds = 13;
+
+  auto read_address = [&](int kind, uint32_t word) -> uint32_t {
+    switch (kind) {
+      case 0:
+        return SCRATCH;
+      case 1:
+        return ID;
+      case 2:
+        return GAMMA_ZERO0 + 4 * (word % 4);
+      case 3:
+        return kGammaBase + 4 * word;
+      case 4:
+        return kDmemBase + kSyncBase + 4 * word;
+      case 5:
+        return kTasBase + 4 * word;
+      case 6:
+        return kFaaBase + 4 * word;
+      case 7:
+        return 0x10000 + 16 * word + 4 * (rng() % 4);
+      default:
+        return 0x01000;
+    }
+  };
+
+  // shadow writes share the entry and bundle of the read, data memory writes its word
+  auto queue_write = [&](int kind, uint32_t word) {
+    const uint32_t data = rng();
+    switch (kind) {
+      case 0:
+        bench.queue_write(kGammaBase + 512 * (rng() % 4) + 4 * word, data, random_strobe(rng));
+        break;
+      case 1:
+        bench.queue_write(GAMMA_ZERO0 + 4 * (rng() % 4), data, random_strobe(rng));
+        break;
+      case 2:
+        bench.queue_write(SCRATCH, data, random_strobe(rng));
+        break;
+      case 3:
+        bench.queue_write(IRQ_ENABLE, data, 0xf);
+        break;
+      case 4:
+        bench.queue_write(GAMMA_CTRL, data, 0xf);
+        break;
+      case 5:
+        bench.queue_write(ID, data, 0xf);
+        break;
+      case 6:
+        bench.queue_write(0x10000 + 16 * word + 4 * (rng() % 3), data, 0xf);
+        break;
+      case 7:
+        bench.queue_write(0x10000 + 16 * word + 12, data, 0xf);
+        break;
+      case 8:
+        bench.queue_write(kDmemBase + kSyncBase + 4 * word, data, 0xf);
+        break;
+      case 9:
+        bench.queue_write(kDmemBase + kSyncBase + 4 * word, data, static_cast<uint8_t>(rng() % 15));
+        break;
+      case 10:
+        bench.queue_write(kTasBase + 4 * word, data, 0xf);
+        break;
+      case 11:
+        bench.queue_write(0x18000, data, 0xf);
+        break;
+      default:
+        bench.queue_write(CTRL, 0x2, 0xf);
+        break;
+    }
+  };
+
+  const uint64_t together_before = bench.accepted_together();
+  const uint64_t writes_first_before = bench.writes_answered_first();
+  int pairs = 0;
+  for (bool after_reset : {false, true}) {
+    for (int read = 0; read < kReadKinds; read++) {
+      for (int write = 0; write < kWriteKinds; write++) {
+        const uint32_t word = rng() % 64;
+        bench.activity().gamma_ready_rate = rng() % 2 ? 1.0 : 0.4;
+
+        // SCRATCH starts from a random value or from its reset value
+        if (after_reset) {
+          bench.system_reset(2 + static_cast<int>(rng() % 5));
+        } else {
+          bench.queue_write(SCRATCH, rng(), 0xf);
+          bench.run_until_idle();
+        }
+
+        bench.set_no_delay(true);
+        bench.queue_read(read_address(read, word));
+        queue_write(write, word);
+        bench.run_until_idle();
+        bench.set_no_delay(false);
+        pairs++;
+      }
+    }
+  }
+
+  if (bench.accepted_together() - together_before != static_cast<uint64_t>(pairs)) {
+    bench.result().fail("%llu of %d pairs accepted in the same cycle",
+                        (unsigned long long)(bench.accepted_together() - together_before), pairs);
+  }
+  std::printf("host read and write together: %d pairs, write answered first in %llu\n", pairs,
+              (unsigned long long)(bench.writes_answered_first() - writes_first_before));
+}
+
 // waits for the dma stand-in to go idle, with every write it offered delivered
 void wait_dma_idle(Bench& bench) {
   for (int i = 0; i < 2000 && (bench.dma_busy() || !bench.dma_queues_empty()); i++) bench.run(1);
@@ -2487,6 +2616,7 @@ int main(int argc, char** argv) {
       {"test-and-set and fetch-and-add aliases", case_dmem_atomics},
       {"data memory in core reset", case_dmem_core_reset},
       {"system reset in data memory traffic", case_dmem_reset_in_traffic},
+      {"read and write accepted together", case_read_write_together},
       {"dma registers", case_dma_registers},
       {"dma transfers and status", case_dma_transfers},
       {"run command during a dma into instruction memory", case_dma_run_block},

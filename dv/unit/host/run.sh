@@ -26,7 +26,7 @@ for config in "32 5 4096" "16 3 2048" "32 7 8192"; do
   mkdir -p "$directory"
 
   # the cycle counter is preset through its flops, hence public signals
-  if ! verilator --cc --exe --build -j 2 --assert -Wall --public-flat-rw \
+  if ! ${VERILATOR:-verilator} --cc --exe --build -j 2 --assert -Wall --public-flat-rw \
     --x-assign unique --x-initial unique \
     -GLANES="$lanes" -GWIN_ROWS="$rows" -GMAX_LINE="$line" \
     --top-module fbd_host --Mdir "$directory" -o Vfbd_host \

@@ -12,6 +12,7 @@
 
 #include "Vfbd_pixel.h"
 #include "verilated.h"
+#include "../../coverage/fbd_coverage.h"
 
 #ifndef TB_LANES
 #define TB_LANES 32
@@ -144,7 +145,10 @@ class Bench {
       for (auto& lane : reg) lane = int32_t(random_() & 0xffff);
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    fbd::write_coverage(top_->contextp());
+  }
 
   int passed = 0;
   int failed = 0;

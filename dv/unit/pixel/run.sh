@@ -39,7 +39,7 @@ for lanes in 16 32; do
   directory=$output/lanes$lanes
   mkdir -p "$directory"
 
-  if ! verilator --cc --exe --build -j 4 --assert -Wall \
+  if ! ${VERILATOR:-verilator} --cc --exe --build -j 4 --assert -Wall \
     --x-assign unique --x-initial unique \
     -GLANES=$lanes \
     --top-module fbd_pixel --Mdir "$directory" -o Vfbd_pixel \

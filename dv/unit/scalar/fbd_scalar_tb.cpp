@@ -12,6 +12,7 @@
 #include "Vfbd_scalar.h"
 #include "scalar_model.h"
 #include "verilated.h"
+#include "../../coverage/fbd_coverage.h"
 
 using namespace scalar_model;
 
@@ -461,6 +462,7 @@ Result run(Config config) {
   result.srf = model->srf;
   result.srf_known = model->srf_known;
   top->final();
+  fbd::write_coverage(context.get());
   return result;
 }
 

@@ -10,6 +10,7 @@
 
 #include "Vfbd_stream_in.h"
 #include "verilated.h"
+#include "../../coverage/fbd_coverage.h"
 
 namespace {
 
@@ -219,7 +220,10 @@ class Bench {
     top_->eval();
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    fbd::write_coverage(top_->contextp());
+  }
 
   Vfbd_stream_in* top() { return top_.get(); }
 

@@ -8,6 +8,7 @@
 
 #include "Vfbd_stream_out.h"
 #include "verilated.h"
+#include "../../coverage/fbd_coverage.h"
 
 namespace {
 
@@ -81,7 +82,10 @@ class Bench {
     top_->eval();
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    fbd::write_coverage(top_->contextp());
+  }
 
   Vfbd_stream_out* top() { return top_.get(); }
 

@@ -31,7 +31,7 @@ run_one() {
   local directory=$output/$name
   mkdir -p "$directory"
 
-  if ! verilator --cc --exe --build -j 4 --assert -Wall \
+  if ! ${VERILATOR:-verilator} --cc --exe --build -j 4 --assert -Wall \
     --x-assign unique --x-initial unique \
     -GLANES="$lanes" --top-module "$module" --Mdir "$directory" -o "V$module" \
     -CFLAGS "-O1 -DTB_LANES=$lanes" \

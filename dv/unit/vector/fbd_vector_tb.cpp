@@ -8,9 +8,7 @@
 
 #include "Vfbd_vector.h"
 #include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "../../coverage/fbd_coverage.h"
 
 #ifndef TB_LANES
 #error "TB_LANES must match the LANES parameter of the build"
@@ -840,9 +838,7 @@ int main(int argc, char** argv) {
   uint64_t seed = 0x5eed0000u + uint64_t(kLanes) * 16 + uint64_t(kWinRows);
   Bench bench(seed);
   bench.run();
-#if VM_COVERAGE
-  Verilated::threadContextp()->coveragep()->write("coverage.dat");
-#endif
+  fbd::write_coverage(Verilated::threadContextp());
   std::printf("vector LANES=%d WIN_ROWS=%d: %d passed, %d failed\n", kLanes, kWinRows, bench.passed(),
               bench.failed());
   return bench.failed() == 0 ? 0 : 1;

@@ -25,7 +25,7 @@ for lanes in 16 32; do
     directory=$output/$name
     mkdir -p "$directory"
 
-    if ! verilator --cc --exe --build -j 4 --assert -Wall \
+    if ! ${VERILATOR:-verilator} --cc --exe --build -j 4 --assert -Wall \
       --x-assign unique --x-initial unique \
       -GLANES=$lanes -GWIN_ROWS=$rows \
       --top-module fbd_vector --Mdir "$directory" -o Vfbd_vector \

@@ -10,6 +10,7 @@
 
 #include "Vfbd_window.h"
 #include "verilated.h"
+#include "../../coverage/fbd_coverage.h"
 
 namespace {
 
@@ -133,7 +134,10 @@ class Bench {
     top_->eval();
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    fbd::write_coverage(top_->contextp());
+  }
 
   void seed(uint32_t value, int stall_percent) {
     generator_.seed(value);
