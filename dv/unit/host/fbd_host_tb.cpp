@@ -2215,9 +2215,9 @@ void case_dmem_reset_in_traffic(Bench& bench) {
   }
 }
 
-// A read and a write of every kind are offered together and accepted in the same cycle, once from an idle bus
-// and once from the first cycle after a system reset. Either may take effect first, and the model follows the
-// order of the responses, so a read must return its own location as it stands before or after the write.
+// read and write accepted together, from an idle bus and right after a system reset
+// Either access may take effect first. The model follows the order of the responses, so the read is checked
+// against its own location as it stands before or after the write.
 void case_read_write_together(Bench& bench) {
   bench.activity() = Activity();
   bench.activity().force_halted = true;
@@ -2248,7 +2248,7 @@ void case_read_write_together(Bench& bench) {
     }
   };
 
-  // shadow writes share the entry and bundle of the read, data memory writes its word
+  // writes reach the entry, bundle or word that the read uses
   auto queue_write = [&](int kind, uint32_t word) {
     const uint32_t data = rng();
     switch (kind) {
