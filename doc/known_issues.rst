@@ -12,18 +12,15 @@ Features not in this release
 
    * - Item
      - Effect in this release
-   * - DMA engine (``fbd_dma``)
-     - The AXI4 master is held idle and the data memory's DMA port is tied off. ``CTRL.DMA_RESET`` is stored
-       and passed to the data memory only, and the DMA registers are unmapped. Programs and tables are loaded by
-       the host.
-   * - Reference line program
-     - The requirements' reference program (gamma, matrix, 5x5 filter, 4:2:2 with the chroma delayed two lines
-       through a ring in data memory) is not written yet. Its parts run in separate top-level programs:
-       ``line_gamma_422`` without the ring and ``dmem_chroma_ring`` with it.
-   * - Coverage, mutants and power in CI, layout and equivalence
-     - Not in CI. ``make mutants`` exists and runs outside CI, because the whole table takes 10 to 20 minutes.
-       Line and branch coverage has only been measured on single units during development, and ``make pnr``
-       does not exist yet.
+   * - Layout and equivalence (``make pnr``)
+     - Not built. Synthesis and timing run at full size before placement (``make synth``), and no routed
+       netlist exists yet.
+   * - DMA in the reference model
+     - The bundle-level model has no DMA registers and no transfers. Top-level DMA tests take their expected
+       values from the register table, the system-memory model and the data that ``DmaTraffic`` keeps.
+   * - Cover points of the test plan
+     - The design has no covergroups, so the cover points in :doc:`verification` are targeted by named tests
+       but not counted. ``make coverage`` measures lines and branches only.
 
 Targets
 -------
@@ -34,35 +31,19 @@ Targets
    * - Target
      - Status
    * - Reference line program at 3,840 pixels in at most 2,400 cycles
-     - Not measured, because the full reference program is not written yet. The main-path program
-       ``line_gamma_422`` (gamma, matrix, 5x5 filter, 4:2:2 with the chroma held in registers, no data memory)
-       runs a 3,840-pixel line in 1,489 cycles, measured by ``dv/tests/top/run_top.sh l32r5m4096
-       line_gamma_422_3840 1``.
-   * - Dynamic power in blanking below 10% of active-line power
-     - Not measured.
+     - Met: 2,314 cycles on every line, seed and pixel pattern, at the 4K60 source rate and under host and DMA
+       traffic (``make refline``). The last line of a frame runs the two flush passes of the chroma ring, and its
+       ``LINE_CYCLES`` counts them up to the next ``wfl``, as the reference manual specifies. The test times
+       that line from the trace instead.
    * - Timing at 2.778 ns, slow corner
-     - Missed. ``make synth`` gives a worst setup slack of -1,170.9 ps at the slow corner (OpenSTA on the netlist,
-       ideal clocks, no wires). Every failing path starts in the host slave: its held write address reaches the
-       address pins of the 64 gamma table macros through the shadow-write port (323 endpoints), and its write
-       data reaches the coefficient registers through the register decode (811 endpoints, -226.3 ps). The fix
-       is to register the shadow write and the register write in the host before their fan-out. A first attempt
-       registered the shadow write and passed the five top-level gamma and register tests run on it, but broke the host testbench's cycle model,
-       and was withdrawn. The fast corner meets setup (+1,091.4 ps) and hold (+7.5 ps), and every unit inside
-       the core meets the slow corner (vector slot +383.6 ps).
+     - SYNTH_ROW
+   * - Dynamic power in blanking below 10% of active-line power
+     - POWER_ROW
 
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``top_*_pixel_gamma_shadow_writes`` (marked ``xfail``)
-     - The test posts shadow-bank writes from the host while the program starts, and two of them are taken a
-       few cycles before the first start-of-frame swap. By the pixel chapter they land in the bank that becomes
-       active, which the design does, but the test's reference applies every write after the swap. The test
-       must wait for ``GAMMA_STATUS.BANK`` (or ``IRQ_STATUS.GAMMA_SWAP``) before posting its writes.
+No test is marked ``xfail``.
 
 Weaknesses
 ----------
@@ -80,35 +61,41 @@ Weaknesses
        two instructions can raise ``WRITE_CONFLICT`` where the writes would in fact land in different cycles.
        This is the specified rule.
    * - Unit reference models
-     - The unit testbenches of fetch, scalar, vector, window, stream, host and pixel compare against C++
+     - The unit testbenches of fetch, scalar, vector, window, stream, host, pixel and DMA compare against C++
        implementations of the manual written by the unit's designer. The independent checks are the top-level
-       tests against the bundle-level model and the arbiter testbench.
+       tests against the bundle-level model and NumPy, the system-memory model, and the arbiter testbench.
    * - Elaboration warnings
-     - The synthesis tool's elaboration warns that reads of three-entry arrays in the loop stack and the input
-       unpacker can pass the end of the array. The indices never reach 3 by construction, which is not
-       asserted.
+     - The synthesis tool's elaboration treats the clock-gate wrapper as a black box, so it reports every gated
+       group as clocked by a net that reads registers of the same edge (SV-258). The wrapper latches its enable
+       while ``clk`` is low, and the gated groups take pre-edge values in both simulators. It also warns that
+       reads of three-entry arrays in the loop stack and the input unpacker can pass the end of the array;
+       the bound checkers assert that those indices stay below 3.
+   * - Clock gates that open too often
+     - Every gated flop keeps its own enable, so a gate stuck open, or open in extra cycles, changes no value and
+       no test can see it. Only the power figure would show it.
    * - Window line width
      - A change of ``LINE_WIDTH`` in the middle of a pass, and widths outside ``LANES`` to ``MAX_LINE``, are not
-       tested.
+       tested. A pass with a line width of 0 is the one RTL line that ``make coverage`` does not reach.
    * - Gamma shadow-write wait
      - A shadow write waits at most two cycles after each swap, but a program that swaps every two cycles could
        hold it off for longer. Swaps happen once per frame in practice.
-   * - Top-level host and DMA traffic
-     - Random host traffic runs only in the data-memory tests, and it never shares a word with the program. No
-       DMA traffic exists. The R10 test covers a core load held behind host atomics, but never a host request
-       inside the arbiter in the cycle the reset starts.
+   * - DMA shadow writes and the swap
+     - A DMA shadow write counts as taken when it enters the host's write register and reaches the tables up to
+       three cycles later. A swap that falls in that window is not tested at the top level.
+   * - DMA testbench models
+     - The DMA unit testbench models the data-memory port with a fixed latency, trusts ``rlast`` from the slave
+       and never sends a short or long burst. System addresses wrap at 4 GB without an error.
+   * - Drain end
+     - A DMA drain ends one cycle after its last response, because the engine's busy and drain flags are
+       registered. The DMA chapter states the cycle.
+   * - Host register file size
+     - ``fbd_host_regs.sv`` holds about 600 lines of logic with the DMA channel, at the size where a module is
+       split.
    * - Mutants
-     - ``make mutants`` is not in CI, because the table takes about 12 minutes with 4 in parallel. On the
-       current design it prints ``mutants: 29 killed, 1 survived, 0 not run`` and passes, row 6 surviving under
-       its written waiver (a reset value of a hold register that the specification leaves undefined). The
-       pixel slot and the data memory have no rows yet.
-   * - Formal properties in the second simulator
-     - The arbiter's ownership and bound properties run as concurrent SVA in Verilator through the arbiter
-       testbenches and are proved by SymbiYosys, but have not been run in the second simulator.
-   * - Core reset release gate
-     - The core reset synchronizer's asynchronous input is ``system_rst_n``, ``CTRL.CORE_RESET`` and
-       ``core_rst_n`` or the registered data-memory idle flag, all flop outputs combined in gates. It cannot
-       glitch because the idle flag never falls in the cycle ``core_rst_n`` rises (the core is halted then), but
-       nothing asserts that.
-   * - ``fbd_fifo`` clear
-     - A push or pop in the cycle of a synchronous clear is dropped.
+     - ``make mutants-ci`` runs in CI. Row 38 is proved equivalent by eqy (``sat``, induction depth 5), and
+       rows 6 and 32 survive under their written waivers, because each changes only a reset value that the
+       reference manual leaves undefined.
+   * - Coverage figures
+     - Verilator counts procedural statements and conditional operators, so continuous assignments are not
+       measured. Case items whose body is a ``return`` are never counted by Verilator 5.052 and are excluded
+       with that reason.

@@ -170,7 +170,17 @@ Runs
 ``test: N passed, N failed``. A test whose name is prefixed by ``xfail`` in a list is a known failure. It runs
 and is reported, and it is listed in :doc:`known_issues` with its reason. ``make lint`` runs Verilator
 ``-Wall`` and slang on every build configuration above. ``make elab`` runs the synthesis tool's checks for
-latches, combinational loops and undriven or multiply driven nets. The split-phase arbiter's ownership and bound
-proofs (``formal_dmem``) run as part of ``make test``. ``make model`` runs the two Murphi models of the arbiter
-outside CI, and ``make mutants`` runs the mutant table outside CI. Coverage, power and layout are not run in
-this release.
+latches, combinational loops and undriven or multiply driven nets.
+
+The split-phase arbiter's ownership and bound proofs (``formal_dmem``) run as part of ``make test``, on one clock
+with the clock gates held open, and the same properties run as concurrent assertions in the arbiter testbench
+under both simulators (``unit_dmem``, ``simulator_dmem``).
+
+``make coverage`` builds the unit testbenches and the top-level harness with Verilator's line coverage, runs the
+set in ``dv/coverage/tests.txt``, and fails when lines or branches of any unit fall below 90% after the written
+exclusions in ``dv/coverage/exclusions.txt``. ``make mutants-ci`` first runs each unit's testbench without a
+mutant, then every row of the mutant table against its testbench, and fails on a survivor that has neither a
+waiver nor an equivalence proof. CI runs ``make lint elab test coverage mutants-ci``.
+
+``make refline`` measures the reference line program. ``make model`` runs the two Murphi models of the arbiter,
+and ``make synth`` and ``make power`` run synthesis, timing and power, all outside CI.

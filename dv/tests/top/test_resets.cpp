@@ -457,6 +457,8 @@ TOP_TEST(reset_dmem_traffic) {
     bench.note(name + ": " + std::to_string(accesses) + " host accesses, rst_n after " + std::to_string(elapsed) +
                " cycles of the program; " + read_name + " accepted " + std::to_string(read->accept_cycle - 1 - release) +
                " and write " + std::to_string(write->accept_cycle - 1 - release) + " cycles after release");
+    // a SCRATCH read beside a SCRATCH write may take effect on either side of it
+    if (read_kind == 0 && write_kind == 2 && read->read_data == write_data) read_expected = write_data;
     expect_value(bench, name + ": " + read_name + " from the first cycle", read_expected, read->read_data);
     if (cut) host_words.resolve(access);
 

@@ -20,7 +20,8 @@ reads each stored line once per pass.
                  |                        +-------------------------------------|-+        |
   s_axil ------> | fbd_host registers,  ----host port--> fbd_dmem 128 KB, 8 banks,         |
   irq    <------ |  windows, coefficients                split-phase arbiter             |
-  m_axi  <------ |  (idle: DMA engine not built)                                          |
+  m_axi  <-----> | fbd_dma  one channel, 16-beat bursts, 4 reads outstanding ---> imem,  |
+                 |          data memory and gamma shadow bank                             |
                  +------------------------------------------------------------------------+
 ```
 
@@ -40,13 +41,16 @@ reads each stored line once per pass.
   access meets a derived bound, including test-and-set and fetch-and-add from the core and the host.
 - AXI4-Stream input with a 64-beat FIFO and line framing, AXI4-Stream output, and an AXI4-Lite host slave with
   the control registers, the instruction and data memory windows, the atomic aliases and the gamma window.
+- One-channel DMA engine on a 128-bit AXI4 master that loads programs into instruction memory, tables into the
+  gamma shadow bank and data into data memory, and writes data memory out, with INCR bursts of up to 16 beats
+  that never cross 4 KB, up to four reads outstanding, error reporting and a soft reset that drains the bus.
+- Clock gates through one wrapper on every datapath register group, each opened only by its flop enable.
 - Every program error halts the core with a cause code and the faulting PC.
 
 ## Not in this release
 
-The DMA engine is not built yet. The AXI4 master never starts a transfer and the data memory's DMA port is held
-idle, so programs, tables and data are loaded by the host. The full reference line program, the power
-measurement and layout are not done. See `doc/known_issues.rst`.
+Layout and the equivalence check of a routed netlist are not done. See `doc/known_issues.rst` for these, the
+timing and power figures, and every weakness found.
 
 ## Parameters
 
@@ -61,13 +65,14 @@ measurement and layout are not done. See `doc/known_issues.rst`.
 The test command is
 
 ```
-make lint elab test
+make lint elab test coverage mutants-ci
 ```
 
 `make lint` runs Verilator `-Wall` and slang on every shipped build, `make elab` runs the synthesis tool's
-checks for latches, loops and undriven or multiply driven nets, and `make test` runs the unit and top-level
-tests and ends with a line `test: N passed, N failed`. Verilator 5.052, slang, Python 3 with NumPy and SciPy,
-and the synthesis tool named in `tools/README.rst` are needed. `.ci/run` installs the Python packages and runs
+checks for latches, loops and undriven or multiply driven nets, `make test` runs the unit and top-level tests
+and ends with a line `test: N passed, N failed`, `make coverage` measures line and branch coverage of the RTL,
+and `make mutants-ci` runs the mutant table (deliberate test bugs planted in copies of the RTL). Verilator 5.052, slang, Python 3 with NumPy and SciPy,
+SymbiYosys with eqy, and the synthesis tool named in `tools/README.rst` are needed. `.ci/run` installs the Python packages and runs
 the same command.
 
 ## Measured results
