@@ -6,7 +6,7 @@ SYNTH_THREADS ?= 4
 SYNTH_EFFORT ?= medium
 SYNTH_PARAMETERS ?= LANES=32 WIN_ROWS=5 MAX_LINE=4096
 SYNTH_SDC := syn/fbd_top.sdc
-SYNTH_KEEP_MODULES := fbd_core fbd_fetch fbd_scalar fbd_vector fbd_window fbd_pixel fbd_host fbd_stream_in fbd_stream_out fbd_dmem
+SYNTH_KEEP_MODULES := fbd_core fbd_fetch fbd_scalar fbd_vector fbd_window fbd_pixel fbd_host fbd_stream_in fbd_stream_out fbd_dmem fbd_dma
 
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 

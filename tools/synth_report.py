@@ -8,7 +8,7 @@ import sys
 
 CORNERS = ("SS", "FF")
 UNITS = ("u_core/u_fetch", "u_core/u_scalar", "u_core/u_vector", "u_core/u_window", "u_core/u_pixel",
-         "u_host", "u_stream_in", "u_stream_out", "u_dmem")
+         "u_host", "u_stream_in", "u_stream_out", "u_dmem", "u_dma")
 REST = "clk"
 STALL_SHARE_LIMIT = 0.25
 

@@ -42,7 +42,7 @@ foreach pattern {ICG* DHL* DLL*} {
 close $gates
 
 # unit groups
-set units {u_core/u_fetch u_core/u_scalar u_core/u_vector u_core/u_window u_core/u_pixel u_host u_stream_in u_stream_out u_dmem}
+set units {u_core/u_fetch u_core/u_scalar u_core/u_vector u_core/u_window u_core/u_pixel u_host u_stream_in u_stream_out u_dmem u_dma}
 set leaf_cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
 
 foreach unit $units {

@@ -12,3 +12,6 @@ elab:
 
 # full-size synthesis and timing
 include tools/synth.mk
+
+# active and blanking power of the reference line program
+include tools/power.mk
