@@ -36,9 +36,21 @@ Targets
        ``LINE_CYCLES`` counts them up to the next ``wfl``, as the reference manual specifies. The test times
        that line from the trace instead.
    * - Timing at 2.778 ns, slow corner
-     - SYNTH_ROW
+     - Missed by 33.1 ps after two attempts. ``make synth`` gives a worst setup slack of -33.1 ps at the slow
+       corner (22 endpoints, total -350.1 ps) on ideal clocks with wires estimated by fan-out. Every failing path
+       runs from the host's shadow-write data register to the gamma zero-value registers, through the net that
+       also feeds the data pins of every gamma table macro. There is no logic on it, and it is not buffered
+       before placement. The first attempt (a registered shadow write alone) was withdrawn, and the second
+       (the registered host write stage) brought the slack from -1,170.9 ps to -33.1 ps. A dedicated register
+       for zero-value writes would take those endpoints off the net. Slow-corner hold (+67.2 ps) and the fast
+       corner (setup +1,443.2 ps, hold +8.6 ps) are met, and the core stall path has 32.4% of the period left.
    * - Dynamic power in blanking below 10% of active-line power
-     - POWER_ROW
+     - Not measured. ``make power`` records the activity of the reference line program at the 4K60 rate
+       (1,000 active cycles and the following 352-cycle ``wfl`` wait) and maps it onto 69,373 of the 69,408
+       registers of the synthesized netlist, but OpenSTA's ``report_power`` ends in a crash on the blanking window
+       and had given no result after 28 minutes on the active window, so the target fails. Register toggles alone
+       fall from 2,408,869 in the active window to 15,792 in blanking, and the clock-gate enables are open 0.2%
+       of the blanking cycles against 4.9% of the active ones. These counts are not a power ratio.
 
 Failing tests
 -------------
@@ -99,3 +111,11 @@ Weaknesses
      - Verilator counts procedural statements and conditional operators, so continuous assignments are not
        measured. Case items whose body is a ``return`` are never counted by Verilator 5.052 and are excluded
        with that reason.
+   * - Synthesis warnings not examined
+     - The synthesis log of ``make synth`` holds 99 warnings that a clock edge reaches an asynchronous reset or a
+       clock-gate enable through another register (the reset synchronizers, the loop buffer and the fetch unit
+       among them), 7 reads that can pass the end of a three-entry array, and 55 register bits removed as
+       constant. They have not been gone through one by one.
+   * - Power flow size
+     - The activity mapping of ``make power`` (``tools/power_activity.py``) is about 400 lines, large for a
+       script around standard tools, because it maps RTL register names onto the netlist's flattened names.

@@ -81,24 +81,38 @@ Every figure names the command that measured it. `make test` runs each of the te
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
-| Unit and top-level tests | 225 passed, 0 failed, 6 known failures (see `doc/known_issues.rst`) | `make test` |
-| Main-path program (matrix, 5x5 filter) at 3,840 pixels, 4K60 source rate, threshold 42 | 2,310 cycles a line, the same on every steady line | `dv/tests/top/run_top.sh l32r5m4096 line_3840_camera_rate 1` |
-| Gamma, matrix, 5x5 filter, 4:2:2 program (chroma in registers) at 3,840 pixels | 1,489 cycles a line | `dv/tests/top/run_top.sh l32r5m4096 line_gamma_422_3840 1` |
-| Chroma ring through data memory under random host traffic and atomics | 120 cycles a line of 8 words, identical on every line | `dv/tests/top/run_top.sh l32r5m4096 dmem_chroma_ring 1` |
-| Reference line program target (2,400 cycles at 3,840 pixels) | not measured, program not written yet | none |
+| Unit and top-level tests | TESTS_FIGURE | `make test` |
+| Reference line program at 3,840 pixels (target at most 2,400 cycles) | 2,314 cycles on every line, seed and pixel pattern, at the 4K60 source rate and under host and DMA traffic | `make refline` |
+| Longest data-memory waits in the reference line program under host traffic (core load, core store, host atomic) | 5, 4 and 7 cycles against bounds of 7, 6 and 18 | `make refline` |
+| Longest data-memory waits under random arbiter traffic (core vector load, store, atomic) | 6, 5 and 11 cycles against bounds of 7, 6 and 18 | `dv/unit/dmem/run.sh` (`make test`) |
 | Gamma error over every 12-bit input, BT.709 OETF | 0.8174 LSB (limit 1) | `python3 dv/py/gamma_accuracy.py` (run by `make test` through `unit_pixel`) |
 | Gamma error over every 12-bit input, power 1/2.4 | 0.7015 LSB (limit 1) | as above |
-| Worst data-memory waits under random traffic (core vector load, store, atomic) | 6, 5 and 11 cycles against bounds of 7, 6 and 18 | `dv/unit/dmem/run.sh` (`make test`) |
-| Mutant table (30 deliberate test bugs) | 29 killed, 1 survived under a written waiver | `make mutants` (outside CI) |
+| Line and branch coverage of the RTL | 99.9% of lines and 99.7% of branches, every unit at or above 98.4%, 65 written exclusions | `make coverage` |
+| Mutant table (deliberate test bugs in copies of the RTL) | MUTANTS_FIGURE | `make mutants-ci` |
 | Arbiter ownership and bound properties | proved, unbounded (abc pdr), at a reduced size | `dv/formal/sby/run.sh` (`make test`) |
-| Worst setup slack at the slow corner, full size, no wires | -1,170.9 ps, target 2.778 ns missed (host to gamma table path, see known issues) | `make synth` |
-| Worst setup and hold slack at the fast corner | +1,091.4 ps and +7.5 ps | `make synth` |
-| Cells, registers and area at full size | 463,103 cells, 67,829 registers, 164,370 um2 | `make synth` |
-| Worst slow-corner setup slack per unit | fetch +641, scalar +585, vector +384, window +901, stream in +717, stream out +833, host -226 ps | `make synth` |
-| Dynamic power in blanking | not measured | none |
+| Worst setup slack at the slow corner, full size, no wires | -33.1 ps, target 2.778 ns missed on the host shadow-write data to the gamma zero registers (see known issues) | `make synth` |
+| Worst hold slack at the slow corner, setup and hold at the fast corner | +67.2 ps, +1,443.2 ps and +8.6 ps | `make synth` |
+| Core stall path at the slow corner | +900.6 ps (32.4% of the period left) | `make synth` |
+| Cells, registers, area and clock gates at full size | 473,754 cells, 69,408 registers, 166,427 um2, 144 clock gates | `make synth` |
+| Dynamic power in blanking against the active line | not measured, the power run does not complete (see known issues) | `make power` |
+
+Worst slow-corner setup slack per unit, from `make synth`:
+
+| Unit | Cells | Clock gates | Setup slack at SS (ps) |
+| --- | --- | --- | --- |
+| fetch | 2,853 | 0 | +582.2 |
+| scalar | 8,748 | 16 | +641.2 |
+| vector | 264,453 | 45 | +480.3 |
+| window | 33,337 | 8 | +639.6 |
+| pixel | 97,721 | 18 | -33.1 |
+| host | 18,641 | 0 | +87.8 |
+| stream in | 26,078 | 48 | +608.2 |
+| stream out | 8,240 | 0 | +794.7 |
+| data memory | 8,250 | 9 | +440.7 |
+| DMA | 5,356 | 0 | +43.1 |
 
 The synthesis and timing figures come from the tools named in `tools/README.rst`, on ideal clocks before
-placement.
+placement, with wires estimated by fan-out and no buffering of high-fan-out nets.
 
 ## Documents
 
