@@ -13,6 +13,7 @@ RUNS = [
     ("l32r5m4096", "refline_3840", 3),
     ("l32r5m4096", "refline_camera_rate", 1),
     ("l32r5m4096", "refline_camera_rate", 2),
+    ("l32r5m4096", "refline_dma_traffic", 1),
 ]
 LINE_TARGET = 2400
 WAIT_COLUMNS = [
@@ -23,6 +24,8 @@ WAIT_COLUMNS = [
     ("host_sync_read", "host read, window"),
     ("host_sync_write", "host write, window"),
     ("host_atomic", "host atomic"),
+    ("dma_write", "DMA write"),
+    ("dma_sync_write", "DMA write, window"),
 ]
 FIGURES = re.compile(r"^refline figures (.*)$")
 VERDICT = re.compile(r"^(PASS|FAIL) \S+ (\S+) seed (\d+)")

@@ -83,7 +83,7 @@ Every figure names the command that measured it. `make test` runs each of the te
 | --- | --- | --- |
 | Unit and top-level tests | TESTS_FIGURE | `make test` |
 | Reference line program at 3,840 pixels (target at most 2,400 cycles) | 2,314 cycles on every line, seed and pixel pattern, at the 4K60 source rate and under host and DMA traffic | `make refline` |
-| Longest data-memory waits in the reference line program under host traffic (core load, core store, host atomic) | 5, 4 and 7 cycles against bounds of 7, 6 and 18 | `make refline` |
+| Longest data-memory waits in the reference line program under host and DMA traffic (core load, core store, host atomic, DMA write) | 6, 4, 7 and 5 cycles against bounds of 7, 6, 18 and 6, over 54 lines of 6 runs | `make refline` |
 | Longest data-memory waits under random arbiter traffic (core vector load, store, atomic) | 6, 5 and 11 cycles against bounds of 7, 6 and 18 | `dv/unit/dmem/run.sh` (`make test`) |
 | Gamma error over every 12-bit input, BT.709 OETF | 0.8174 LSB (limit 1) | `python3 dv/py/gamma_accuracy.py` (run by `make test` through `unit_pixel`) |
 | Gamma error over every 12-bit input, power 1/2.4 | 0.7015 LSB (limit 1) | as above |
