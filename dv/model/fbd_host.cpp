@@ -32,6 +32,8 @@ constexpr uint32_t GAMMA_WINDOW_BYTES = 0x800;
 
 bool in_gamma_zero(uint32_t offset) { return offset >= CSR_GAMMA_ZERO && offset < CSR_GAMMA_ZERO + 16; }
 
+bool in_dma(uint32_t offset) { return offset >= dma::CSR_SRC && offset <= dma::CSR_ERROR_ADDR; }
+
 constexpr uint32_t coef_field(int word) {
   return word <= 1 ? 0x0fff0fffu : word == 2 ? 0x001f0fffu : 0xffffffffu;
 }
@@ -42,6 +44,7 @@ bool Model::csr_mapped(uint32_t offset) const {
   if (offset & 3) return false;
   if (offset <= CSR_SCRATCH) return true;
   if (offset >= CSR_IN_FORMAT && offset <= CSR_STREAM_STATUS) return true;
+  if (in_dma(offset)) return true;
   if (config_.has_data_memory && offset == CSR_HOST_FAA_ADDEND) return true;
   if (config_.has_pixel && (offset == CSR_GAMMA_CTRL || offset == CSR_GAMMA_STATUS || in_gamma_zero(offset) ||
                             offset == CSR_CHROMA_DOWN || offset == CSR_CHROMA_UP))
@@ -55,6 +58,7 @@ uint32_t Model::csr_read(uint32_t offset, bool host) const {
     int word = static_cast<int>((offset % COEF_SET_STRIDE) / 4);
     return word < 5 ? coef_words_[set][word] : 0;
   }
+  if (in_dma(offset)) return dma_read(offset);
   switch (offset) {
     case CSR_ID: return FBD_ID_VALUE;
     case CSR_PARAMS:
@@ -63,7 +67,8 @@ uint32_t Model::csr_read(uint32_t offset, bool host) const {
     case CSR_CTRL: return (core_reset_ ? 1u << CTRL_CORE_RESET : 0) | (dma_reset_ ? 1u << CTRL_DMA_RESET : 0);
     case CSR_STATUS:
       return (!halted_ && !core_reset_ ? 1u << STATUS_RUNNING : 0) | (halted_ ? 1u << STATUS_HALTED : 0) |
-             (core_reset_ ? 1u << STATUS_CORE_RESET : 0) | (dma_reset_ ? 1u << STATUS_DMA_RESET : 0) |
+             (core_reset_ ? 1u << STATUS_CORE_RESET : 0) |
+             (dma_reset_ || dma_stopped_ ? 1u << STATUS_DMA_RESET : 0) |
              (waiting_ ? 1u << STATUS_WAITING : 0) | (cause_ ? 1u << STATUS_ERROR : 0);
     case CSR_START_PC: return start_pc_;
     case CSR_PC: return pc_;
@@ -176,17 +181,22 @@ void Model::host_write(uint32_t offset, uint32_t value, uint32_t strobe) {
     return;
   }
 
+  if (in_dma(offset)) {
+    dma_write(offset, value, mask);
+    return;
+  }
+
   switch (offset) {
     case CSR_CTRL: {
       uint32_t bits = value & mask;
       bool was_reset = core_reset_;
       bool reset = (mask & 0xff) ? (bits >> CTRL_CORE_RESET) & 1 : core_reset_;
-      if (mask & 0xff) dma_reset_ = (bits >> CTRL_DMA_RESET) & 1;
+      if (mask & 0xff) dma_set_reset((bits >> CTRL_DMA_RESET) & 1);
       if (reset && !core_reset_) core_reset();
       core_reset_ = reset;
       if (bits & (1u << CTRL_HALT)) {
         if (!halted_) halt_now();
-      } else if ((bits & (1u << CTRL_RUN)) && !was_reset) {
+      } else if ((bits & (1u << CTRL_RUN)) && !was_reset && !dma_holds_run()) {
         run();
       }
       break;

@@ -6,6 +6,7 @@
 #include <optional>
 #include <vector>
 
+#include "fbd_dma.h"
 #include "fbd_encode.h"
 #include "fbd_pixel.h"
 #include "fbd_stream.h"
@@ -78,6 +79,13 @@ class Model {
   const Window &window() const { return window_; }
   const PixelSlot &pixel() const { return pixel_; }
 
+  // The model has no AXI timing. A test applies a running transfer once it has seen it end, giving the first
+  // system beat address that answers with an error response, and tells the model when the traffic left by a
+  // transfer that CTRL.DMA_RESET stopped has settled.
+  bool dma_transfer(SystemMemory &memory, std::optional<uint32_t> failing = std::nullopt);
+  void dma_drain_end();
+  bool dma_busy() const { return dma_running_ || dma_stopped_; }
+
  private:
   struct Pending {
     Port port;
@@ -108,6 +116,13 @@ class Model {
     uint32_t start;
     uint32_t end;
     uint32_t count;
+  };
+
+  struct DmaCommand {
+    uint32_t source;
+    uint32_t destination;
+    uint32_t beats;
+    int direction;
   };
 
   struct Coef {
@@ -143,6 +158,16 @@ class Model {
 
   // fetch
   void present();
+
+  // dma channel
+  uint32_t dma_read(uint32_t offset) const;
+  void dma_write(uint32_t offset, uint32_t value, uint32_t mask);
+  void dma_set_reset(bool reset);
+  void dma_start();
+  void dma_finish(dma::Kind kind, bool write, uint32_t address);
+  bool dma_holds_run() const { return dma_busy() && dma_command_.direction == dma::TO_IMEM; }
+  dma::Beat dma_read_internal(uint32_t address) const;
+  void dma_write_internal(int direction, uint32_t address, const dma::Beat &beat);
 
   // control page
   bool csr_mapped(uint32_t offset) const;
@@ -198,6 +223,18 @@ class Model {
   uint32_t chroma_down_ = 0;
   uint32_t chroma_up_ = 0;
   bool host_error_ = false;
+
+  // dma channel
+  uint32_t dma_source_ = 0;
+  uint32_t dma_destination_ = 0;
+  uint32_t dma_length_ = 0;
+  uint32_t dma_control_ = 0;
+  uint32_t dma_outcome_ = 0;
+  uint32_t dma_error_address_ = 0;
+  DmaCommand dma_command_{};
+  bool dma_running_ = false;
+  bool dma_stopped_ = false;
+  bool dma_outstanding_ = false;
 
   // sequencer
   bool halted_ = true;

@@ -103,6 +103,7 @@ int main(int argc, char **argv) {
   test_window();
   test_stream();
   test_pixel();
+  test_dma();
 
   std::printf("config: lanes %d, rows %d, max line %d\n", config.lanes, config.win_rows, config.max_line);
   std::printf("model: %d passed, %d failed\n", passed, failed);

@@ -60,5 +60,6 @@ void test_dot();
 void test_window();
 void test_stream();
 void test_pixel();
+void test_dma();
 
 }  // namespace selftest

@@ -179,7 +179,9 @@ void host_page() {
   m.host_read(0x03c);
   check(m.host_error(), "unmapped read is SLVERR");
   m.host_read(0x080);
-  check(m.host_error(), "DMA registers unmapped");
+  check(!m.host_error(), "DMA_SRC mapped");
+  m.host_read(0x098);
+  check(m.host_error(), "offset past DMA_ERROR_ADDR unmapped");
   m.host_write(CSR_ID, 5);
   check(m.host_error(), "write to RO is SLVERR");
   m.host_write(CSR_SCRATCH, 0xaabbccdd);

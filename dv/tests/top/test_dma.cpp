@@ -4,6 +4,9 @@
 #include <fstream>
 #include <sstream>
 
+#include <optional>
+
+#include "fbd_model.h"
 #include "top_tests.h"
 
 namespace fbd {
@@ -25,17 +28,78 @@ void expect_value(Bench &bench, const std::string &what, uint32_t expected, uint
   if (expected != seen) bench.fail(what + ": expected " + hex(expected) + ", seen " + hex(seen));
 }
 
-// channel access through the host port
+// System memory of the bench as the model's transfers see it. The model's writes are kept aside and laid over a
+// copy taken before the transfer, because the bench memory by then holds what the RTL wrote.
+class BenchSystem : public SystemMemory {
+ public:
+  explicit BenchSystem(Bench &bench) : bench_(bench) {}
 
-void program_dma(Bench &bench, const tb::DmaCommand &command) {
-  bench.host.write(tb::CSR_DMA_SRC, command.source);
-  bench.host.write(tb::CSR_DMA_DST, command.destination);
-  bench.host.write(tb::CSR_DMA_LENGTH, command.length);
+  dma::Beat read_beat(uint32_t address) const override {
+    std::vector<uint8_t> bytes = bench_.memory.load(address & ~15u, dma::BEAT_BYTES);
+    dma::Beat beat;
+    std::copy(bytes.begin(), bytes.end(), beat.begin());
+    return beat;
+  }
+
+  void write_beat(uint32_t address, const dma::Beat &beat) override { written_.write_beat(address, beat); }
+
+  std::vector<uint8_t> expected(uint32_t address, std::vector<uint8_t> before) const {
+    for (size_t index = 0; index < before.size(); ++index) {
+      uint32_t byte = address + static_cast<uint32_t>(index);
+      if (written_.written(byte)) before[index] = written_.load(byte, 1)[0];
+    }
+    return before;
+  }
+
+  void forget() { written_ = SystemImage(); }
+
+ private:
+  Bench &bench_;
+  SystemImage written_;
+};
+
+Config model_config(const tb::BuildConfig &config) {
+  Config result;
+  result.lanes = config.lanes;
+  result.win_rows = config.win_rows;
+  result.max_line = config.max_line;
+  result.has_data_memory = true;
+  return result;
 }
 
-void start_dma(Bench &bench, const tb::DmaCommand &command) {
-  program_dma(bench, command);
-  bench.host.write(tb::CSR_DMA_CTRL, tb::dma_ctrl(command.direction));
+// the host port with the model beside it
+struct Channel {
+  explicit Channel(Bench &target) : bench(target), model(model_config(target.config())), system(target) {}
+
+  void write(uint32_t offset, uint32_t value) {
+    model.host_write(offset, value);
+    bench.host.write(offset, value, model.host_error() ? Response::SlvErr : Response::Okay);
+  }
+
+  uint32_t read(const std::string &what, uint32_t offset) {
+    uint32_t expected = model.host_read(offset);
+    uint32_t seen = bench.host.read(offset, model.host_error() ? Response::SlvErr : Response::Okay);
+    expect_value(bench, what, expected, seen);
+    return seen;
+  }
+
+  Bench &bench;
+  Model model;
+  BenchSystem system;
+};
+
+// channel access through the host port
+
+void program_dma(Channel &channel, const tb::DmaCommand &command) {
+  channel.write(tb::CSR_DMA_SRC, command.source);
+  channel.write(tb::CSR_DMA_DST, command.destination);
+  channel.write(tb::CSR_DMA_LENGTH, command.length);
+}
+
+void start_dma(Channel &channel, const tb::DmaCommand &command) {
+  program_dma(channel, command);
+  channel.system.forget();
+  channel.write(tb::CSR_DMA_CTRL, tb::dma_ctrl(command.direction));
 }
 
 uint32_t wait_dma(Bench &bench, uint64_t limit = 100000) {
@@ -49,33 +113,66 @@ uint32_t wait_dma(Bench &bench, uint64_t limit = 100000) {
   return status;
 }
 
-// end of a transfer with its interrupt and error bits, which are then cleared
-void expect_end(Bench &bench, const std::string &what, uint32_t status, uint32_t expected_status) {
-  expect_value(bench, what + ": DMA_STATUS", expected_status, status);
-  bool error = expected_status & tb::DMA_ERROR;
-  uint32_t irq = bench.host.read(CSR_IRQ_STATUS) & (3u << IRQ_DMA_DONE);
-  expect_value(bench, what + ": IRQ_STATUS DMA bits", error ? 1u << IRQ_DMA_ERROR : 1u << IRQ_DMA_DONE, irq);
-  bool response = (expected_status & (3u << 4)) == tb::DMA_KIND_RESPONSE;
-  uint32_t errors = bench.host.read(CSR_ERROR_STATUS) & (1u << ERROR_DMA_RESPONSE);
-  expect_value(bench, what + ": ERROR_STATUS.DMA_RESPONSE", response ? 1u << ERROR_DMA_RESPONSE : 0, errors);
-  bench.host.write(CSR_IRQ_STATUS, 3u << IRQ_DMA_DONE);
-  bench.host.write(CSR_ERROR_STATUS, 1u << ERROR_DMA_RESPONSE);
+// the end seen on the RTL, then the transfer applied to the model
+uint32_t finish_dma(Channel &channel, std::optional<uint32_t> failing = std::nullopt, uint64_t limit = 100000) {
+  uint32_t status = wait_dma(channel.bench, limit);
+  channel.model.dma_transfer(channel.system, failing);
+  return status;
 }
 
-uint32_t run_dma(Bench &bench, const tb::DmaCommand &command, uint64_t limit = 100000) {
-  start_dma(bench, command);
-  return wait_dma(bench, limit);
+uint32_t run_dma(Channel &channel, const tb::DmaCommand &command, std::optional<uint32_t> failing = std::nullopt) {
+  start_dma(channel, command);
+  return finish_dma(channel, failing);
+}
+
+// End of a transfer with its interrupt, error bits and error address against the model, which must agree with the
+// status the test intends. The interrupt and error bits are then cleared.
+void expect_end(Channel &channel, const std::string &what, uint32_t status, uint32_t intended_status) {
+  Bench &bench = channel.bench;
+  uint32_t modelled = channel.model.host_read(tb::CSR_DMA_STATUS);
+  if (modelled != intended_status)
+    bench.fail(what + ": the model ends with DMA_STATUS " + hex(modelled) + ", the test intends " +
+               hex(intended_status));
+  expect_value(bench, what + ": DMA_STATUS", modelled, status);
+  uint32_t irq = bench.host.read(CSR_IRQ_STATUS) & (3u << IRQ_DMA_DONE);
+  expect_value(bench, what + ": IRQ_STATUS DMA bits", channel.model.irq_status() & (3u << IRQ_DMA_DONE), irq);
+  uint32_t errors = bench.host.read(CSR_ERROR_STATUS) & (1u << ERROR_DMA_RESPONSE);
+  expect_value(bench, what + ": ERROR_STATUS.DMA_RESPONSE", channel.model.error_status() & (1u << ERROR_DMA_RESPONSE),
+               errors);
+  channel.read(what + ": DMA_ERROR_ADDR", tb::CSR_DMA_ERROR_ADDR);
+  channel.write(CSR_IRQ_STATUS, 3u << IRQ_DMA_DONE);
+  channel.write(CSR_ERROR_STATUS, 1u << ERROR_DMA_RESPONSE);
 }
 
 // data memory through the host window
 
-void write_dmem(Bench &bench, uint32_t address, const std::vector<uint8_t> &bytes) {
+// DMA_ERROR_ADDR against the model, which must agree with the address the test intends
+void expect_error_address(Channel &channel, const std::string &what, uint32_t intended) {
+  uint32_t modelled = channel.model.host_read(tb::CSR_DMA_ERROR_ADDR);
+  if (modelled != intended)
+    channel.bench.fail(what + ": the model gives " + hex(modelled) + ", the test intends " + hex(intended));
+  channel.read(what, tb::CSR_DMA_ERROR_ADDR);
+}
+
+void write_dmem(Channel &channel, uint32_t address, const std::vector<uint8_t> &bytes) {
+  Bench &bench = channel.bench;
   for (size_t index = 0; index < bytes.size(); index += 4) {
     uint32_t word = 0;
     for (size_t k = 0; k < 4; ++k) word |= static_cast<uint32_t>(bytes[index + k]) << (8 * k);
-    bench.host.post_write(HOST_DMEM_BASE + address + static_cast<uint32_t>(index), word);
+    uint32_t offset = HOST_DMEM_BASE + address + static_cast<uint32_t>(index);
+    channel.model.host_write(offset, word);
+    bench.host.post_write(offset, word);
   }
   bench.tick_until([&] { return bench.host.idle(); }, 40 * bytes.size() + 2000, "data-memory writes");
+}
+
+std::vector<uint8_t> model_dmem(Model &model, uint32_t address, size_t count) {
+  std::vector<uint8_t> bytes;
+  for (size_t index = 0; index < count; index += 4) {
+    uint32_t word = model.host_read(HOST_DMEM_BASE + address + static_cast<uint32_t>(index));
+    for (int k = 0; k < 4; ++k) bytes.push_back(static_cast<uint8_t>(word >> (8 * k)));
+  }
+  return bytes;
 }
 
 std::vector<uint8_t> read_dmem(Bench &bench, uint32_t address, size_t count) {
@@ -370,22 +467,24 @@ TOP_TEST(dma_program_tables) {
   random_timing(bench);
   bench.host.set_delays(2, 80);
 
-  for (size_t index = 0; index < host_writes; ++index) bench.host.write(scenario.setup[index].first, scenario.setup[index].second);
+  Channel channel(bench);
+  for (size_t index = 0; index < host_writes; ++index)
+    channel.write(scenario.setup[index].first, scenario.setup[index].second);
   uint32_t program_bytes = 16 * static_cast<uint32_t>(scenario.program.size());
   size_t first = bench.memory.bursts().size();
-  uint32_t status = run_dma(bench, {program_base, 0, program_bytes, tb::DMA_TO_IMEM});
-  expect_end(bench, "program load", status, tb::DMA_DONE);
+  uint32_t status = run_dma(channel, {program_base, 0, program_bytes, tb::DMA_TO_IMEM});
+  expect_end(channel, "program load", status, tb::DMA_DONE);
   expect_bursts(bench, "program load", first, program_base, program_bytes / 16, false);
   for (uint32_t bundle : {0u, 1u, static_cast<uint32_t>(scenario.program.size()) - 1})
     for (uint32_t word = 0; word < 4; ++word)
-      expect_value(bench, "bundle " + std::to_string(bundle) + " word " + std::to_string(word),
-                   scenario.program[bundle].word[word], bench.host.read(HOST_IMEM_BASE + 16 * bundle + 4 * word));
+      channel.read("bundle " + std::to_string(bundle) + " word " + std::to_string(word),
+                   HOST_IMEM_BASE + 16 * bundle + 4 * word);
 
   first = bench.memory.bursts().size();
-  status = run_dma(bench, {table_base, 0, tb::GAMMA_WINDOW_BYTES, tb::DMA_TO_GAMMA});
-  expect_end(bench, "table load", status, tb::DMA_DONE);
+  status = run_dma(channel, {table_base, 0, tb::GAMMA_WINDOW_BYTES, tb::DMA_TO_GAMMA});
+  expect_end(channel, "table load", status, tb::DMA_DONE);
   expect_bursts(bench, "table load", first, table_base, tb::GAMMA_WINDOW_BYTES / 16, false);
-  bench.host.write(GAMMA_CTRL, 1);
+  channel.write(GAMMA_CTRL, 1);
   if (bench.failed()) return;
 
   bench.source.set_continuous();
@@ -419,6 +518,7 @@ TOP_TEST(dma_dmem_lengths) {
   const uint32_t system_in[] = {0x10000000u, 0x10002100u, 0x1ffff000u - 16 * 9, 0x00000fc0u};
   const uint32_t system_out[] = {0x20000010u, 0x20003000u - 16 * 3, 0x2000a000u, 0xfffff000u - 16 * 20};
   const uint32_t internal[] = {0x00010u, 0x1f000u - 16 * 4, 0x0fff0u, 0x1ec00u - 16 * 2};
+  Channel channel(bench);
 
   for (int round = 0; round < 4; ++round) {
     random_timing(bench);
@@ -430,22 +530,21 @@ TOP_TEST(dma_dmem_lengths) {
     std::vector<uint8_t> source = random_bytes(bench, bytes);
     std::vector<uint8_t> guards = random_bytes(bench, bytes + 32);
     bench.memory.store(system_in[round], source);
-    write_dmem(bench, internal[round] - 16, guards);
+    write_dmem(channel, internal[round] - 16, guards);
     size_t first = bench.memory.bursts().size();
-    expect_end(bench, name + " in", run_dma(bench, {system_in[round], internal[round], bytes, tb::DMA_TO_DMEM}),
+    expect_end(channel, name + " in", run_dma(channel, {system_in[round], internal[round], bytes, tb::DMA_TO_DMEM}),
                tb::DMA_DONE);
     expect_bursts(bench, name + " in", first, system_in[round], beats, false);
-    std::vector<uint8_t> expected = guards;
-    std::copy(source.begin(), source.end(), expected.begin() + 16);
-    same_bytes(bench, name + " in", internal[round] - 16, expected, read_dmem(bench, internal[round] - 16, bytes + 32));
+    same_bytes(bench, name + " in", internal[round] - 16, model_dmem(channel.model, internal[round] - 16, bytes + 32),
+               read_dmem(bench, internal[round] - 16, bytes + 32));
 
     std::vector<uint8_t> before = bench.memory.load(system_out[round] - 16, bytes + 32);
     first = bench.memory.bursts().size();
-    expect_end(bench, name + " out", run_dma(bench, {internal[round], system_out[round], bytes, tb::DMA_FROM_DMEM}),
+    expect_end(channel, name + " out", run_dma(channel, {internal[round], system_out[round], bytes, tb::DMA_FROM_DMEM}),
                tb::DMA_DONE);
     expect_bursts(bench, name + " out", first, system_out[round], beats, true);
-    std::copy(source.begin(), source.end(), before.begin() + 16);
-    same_bytes(bench, name + " out", system_out[round] - 16, before, bench.memory.load(system_out[round] - 16, bytes + 32));
+    same_bytes(bench, name + " out", system_out[round] - 16, channel.system.expected(system_out[round] - 16, before),
+               bench.memory.load(system_out[round] - 16, bytes + 32));
     if (!bench.memory.idle()) bench.fail(name + ": system memory not idle after DONE");
   }
   const tb::AxiCounters &counters = bench.memory.counters();
@@ -463,18 +562,18 @@ TOP_TEST(dma_error_response) {
   const uint32_t beats = 40;
   std::vector<uint8_t> source = random_bytes(bench, 16 * beats);
   std::vector<uint8_t> old = random_bytes(bench, 16 * beats);
+  Channel channel(bench);
   bench.memory.store(system_in, source);
-  write_dmem(bench, internal, old);
+  write_dmem(channel, internal, old);
 
   // beat 21 fails, so only the beats before it are written
   const uint32_t failing = system_in + 16 * 21;
   bench.memory.set_error_window(failing, failing + 16, tb::AXI_RESP_SLVERR, true, false);
   bench.memory.clear_counters();
-  uint32_t status = run_dma(bench, {system_in, internal, 16 * beats, tb::DMA_TO_DMEM});
-  expect_end(bench, "read error", status, tb::DMA_ERROR | tb::DMA_KIND_RESPONSE);
-  expect_value(bench, "read error: DMA_ERROR_ADDR", failing, bench.host.read(tb::CSR_DMA_ERROR_ADDR));
-  std::vector<uint8_t> expected = old;
-  std::copy(source.begin(), source.begin() + 16 * 21, expected.begin());
+  uint32_t status = run_dma(channel, {system_in, internal, 16 * beats, tb::DMA_TO_DMEM}, failing);
+  expect_end(channel, "read error", status, tb::DMA_ERROR | tb::DMA_KIND_RESPONSE);
+  expect_error_address(channel, "read error: DMA_ERROR_ADDR", failing);
+  std::vector<uint8_t> expected = model_dmem(channel.model, internal, 16 * beats);
   same_bytes(bench, "read error: data memory", internal, expected, read_dmem(bench, internal, 16 * beats));
   for (const tb::AxiBurst &burst : bench.memory.bursts())
     if (burst.offer_cycle > bench.memory.first_error_cycle())
@@ -488,16 +587,20 @@ TOP_TEST(dma_error_response) {
   std::vector<uint8_t> before = bench.memory.load(system_out, 16 * beats);
   bench.memory.set_error_window(split[1].first + 16, split[1].first + 32, tb::AXI_RESP_DECERR, false, true);
   bench.memory.clear_counters();
-  status = run_dma(bench, {internal, system_out, 16 * beats, tb::DMA_FROM_DMEM});
-  expect_end(bench, "write error", status, tb::DMA_ERROR | tb::DMA_ERROR_WRITE | tb::DMA_KIND_RESPONSE);
-  expect_value(bench, "write error: DMA_ERROR_ADDR", split[1].first, bench.host.read(tb::CSR_DMA_ERROR_ADDR));
+  status = run_dma(channel, {internal, system_out, 16 * beats, tb::DMA_FROM_DMEM}, split[1].first + 16);
+  expect_end(channel, "write error", status, tb::DMA_ERROR | tb::DMA_ERROR_WRITE | tb::DMA_KIND_RESPONSE);
+  expect_error_address(channel, "write error: DMA_ERROR_ADDR", split[1].first);
   std::vector<uint8_t> after = bench.memory.load(system_out, 16 * beats);
-  same_bytes(bench, "write error: first burst", system_out, std::vector<uint8_t>(expected.begin(), expected.begin() + 16 * split[0].second),
-             std::vector<uint8_t>(after.begin(), after.begin() + 16 * split[0].second));
+  std::vector<uint8_t> modelled = channel.system.expected(system_out, before);
+  auto part = [](const std::vector<uint8_t> &bytes, size_t from, size_t count) {
+    return std::vector<uint8_t>(bytes.begin() + static_cast<long>(from),
+                                bytes.begin() + static_cast<long>(from + count));
+  };
   size_t offset = 16 * static_cast<size_t>(split[0].second);
+  same_bytes(bench, "write error: first burst", system_out, part(modelled, 0, offset), part(after, 0, offset));
   same_bytes(bench, "write error: failing burst left alone", split[1].first,
-             std::vector<uint8_t>(before.begin() + static_cast<long>(offset), before.begin() + static_cast<long>(offset) + 16 * split[1].second),
-             std::vector<uint8_t>(after.begin() + static_cast<long>(offset), after.begin() + static_cast<long>(offset) + 16 * split[1].second));
+             part(modelled, offset, 16 * static_cast<size_t>(split[1].second)),
+             part(after, offset, 16 * static_cast<size_t>(split[1].second)));
   for (const tb::AxiBurst &burst : bench.memory.bursts()) {
     if (burst.offer_cycle > bench.memory.first_error_cycle())
       bench.fail("write error: AW at " + hex(burst.address) + " offered in cycle " + std::to_string(burst.offer_cycle) +
@@ -509,9 +612,11 @@ TOP_TEST(dma_error_response) {
 
   // the channel still works
   bench.memory.set_error_window(0, 0, tb::AXI_RESP_OKAY, false, false);
-  expect_end(bench, "after the errors", run_dma(bench, {internal, 0x60000000u, 16 * beats, tb::DMA_FROM_DMEM}),
+  before = bench.memory.load(0x60000000u, 16 * beats);
+  expect_end(channel, "after the errors", run_dma(channel, {internal, 0x60000000u, 16 * beats, tb::DMA_FROM_DMEM}),
              tb::DMA_DONE);
-  same_bytes(bench, "after the errors", 0x60000000u, expected, bench.memory.load(0x60000000u, 16 * beats));
+  same_bytes(bench, "after the errors", 0x60000000u, channel.system.expected(0x60000000u, before),
+             bench.memory.load(0x60000000u, 16 * beats));
 }
 
 // START while busy, the HALT and RANGE checks, zero beats, and a run command during a load of the program
@@ -523,20 +628,21 @@ TOP_TEST(dma_start_checks) {
   slow.read_latency = 30;
   slow.read_gap = 6;
   bench.memory.set_timing(slow);
+  Channel channel(bench);
 
   // a second START with other registers changes nothing
   std::vector<uint8_t> source = random_bytes(bench, 16 * 48);
   bench.memory.store(0x11110000u, source);
   bench.memory.clear_counters();
-  start_dma(bench, {0x11110000u, 0x8000, 16 * 48, tb::DMA_TO_DMEM});
-  expect_value(bench, "DMA_STATUS while busy", tb::DMA_BUSY, bench.host.read(tb::CSR_DMA_STATUS));
-  start_dma(bench, {0x8000, 0x22220000u, 16 * 4, tb::DMA_FROM_DMEM});
-  expect_value(bench, "DMA_CTRL after an ignored START", tb::dma_ctrl(tb::DMA_TO_DMEM) & ~tb::DMA_START,
-               bench.host.read(tb::CSR_DMA_CTRL));
-  expect_end(bench, "START while busy", wait_dma(bench), tb::DMA_DONE);
+  start_dma(channel, {0x11110000u, 0x8000, 16 * 48, tb::DMA_TO_DMEM});
+  channel.read("DMA_STATUS while busy", tb::CSR_DMA_STATUS);
+  start_dma(channel, {0x8000, 0x22220000u, 16 * 4, tb::DMA_FROM_DMEM});
+  channel.read("DMA_CTRL after an ignored START", tb::CSR_DMA_CTRL);
+  expect_end(channel, "START while busy", finish_dma(channel), tb::DMA_DONE);
   if (bench.memory.counters().write_bursts != 0) bench.fail("START while busy: the second command wrote system memory");
   expect_bursts(bench, "START while busy", 0, 0x11110000u, 48, false);
-  same_bytes(bench, "START while busy", 0x8000, source, read_dmem(bench, 0x8000, 16 * 48));
+  same_bytes(bench, "START while busy", 0x8000, model_dmem(channel.model, 0x8000, 16 * 48),
+             read_dmem(bench, 0x8000, 16 * 48));
   bench.memory.set_timing(tb::AxiMemory::Timing());
 
   // checks that fail before any traffic
@@ -556,8 +662,8 @@ TOP_TEST(dma_start_checks) {
     tb::DmaCommand command{0x33330000u, past, 16 * beats, range.direction};
     if (range.direction == tb::DMA_FROM_DMEM) std::swap(command.source, command.destination);
     std::string name = "RANGE in direction " + std::to_string(range.direction);
-    expect_end(bench, name, run_dma(bench, command), tb::DMA_ERROR | tb::DMA_KIND_RANGE);
-    expect_value(bench, name + ": DMA_ERROR_ADDR", past, bench.host.read(tb::CSR_DMA_ERROR_ADDR));
+    expect_end(channel, name, run_dma(channel, command), tb::DMA_ERROR | tb::DMA_KIND_RANGE);
+    expect_error_address(channel, name + ": DMA_ERROR_ADDR", past);
     // the same span with the ignored low bits set fits exactly
     bench.memory.set_expect_idle(false);
     if (range.direction == tb::DMA_FROM_DMEM)
@@ -565,10 +671,11 @@ TOP_TEST(dma_start_checks) {
     else
       command.destination = past - 16 + 0xf;
     command.length |= 0xf;
-    expect_end(bench, "exact fit in direction " + std::to_string(range.direction), run_dma(bench, command), tb::DMA_DONE);
+    expect_end(channel, "exact fit in direction " + std::to_string(range.direction), run_dma(channel, command),
+               tb::DMA_DONE);
     bench.memory.set_expect_idle(true);
   }
-  expect_end(bench, "zero beats", run_dma(bench, {0x44440000u, 0x100, 0xf, tb::DMA_TO_DMEM}), tb::DMA_DONE);
+  expect_end(channel, "zero beats", run_dma(channel, {0x44440000u, 0x100, 0xf, tb::DMA_TO_DMEM}), tb::DMA_DONE);
 
   // a program waiting in wff keeps the core running for the HALT check
   Program waiting;
@@ -576,12 +683,15 @@ TOP_TEST(dma_start_checks) {
   waiting.add(s_wff());
   waiting.add(s_halt());
   bench.load_program(waiting.bundles(), 0);
-  bench.start(0);
+  for (uint32_t index = 0; index < waiting.here(); ++index) channel.model.write_bundle(index, waiting.bundles()[index]);
+  channel.write(CSR_START_PC, 0);
+  channel.write(CSR_IRQ_STATUS, 0xff);
+  channel.write(CSR_CTRL, 1u << CTRL_RUN);
   bench.tick(30);
-  expect_end(bench, "HALT", run_dma(bench, {0x44440000u, 0x100, 16 * 4, tb::DMA_TO_IMEM}),
+  expect_end(channel, "HALT", run_dma(channel, {0x44440000u, 0x100, 16 * 4, tb::DMA_TO_IMEM}),
              tb::DMA_ERROR | tb::DMA_KIND_HALT);
-  expect_value(bench, "HALT: DMA_ERROR_ADDR", 0, bench.host.read(tb::CSR_DMA_ERROR_ADDR));
-  bench.host.write(CSR_CTRL, 1u << CTRL_HALT);
+  expect_error_address(channel, "HALT: DMA_ERROR_ADDR", 0);
+  channel.write(CSR_CTRL, 1u << CTRL_HALT);
   bench.wait_halted(1000);
 
   // a run command while the program is loaded is ignored, and taken once the load is done
@@ -597,19 +707,23 @@ TOP_TEST(dma_start_checks) {
   bench.memory.store(0x55550000u, little_endian(words));
   bench.memory.set_expect_idle(false);
   bench.memory.set_timing(slow);
-  bench.host.write(CSR_IRQ_STATUS, 0xff);
+  channel.write(CSR_IRQ_STATUS, 0xff);
   bench.trace.clear();
-  start_dma(bench, {0x55550000u, 0, 16 * 200, tb::DMA_TO_IMEM});
-  bench.host.write(CSR_CTRL, 1u << CTRL_RUN);
+  start_dma(channel, {0x55550000u, 0, 16 * 200, tb::DMA_TO_IMEM});
+  channel.write(CSR_CTRL, 1u << CTRL_RUN);
   bench.tick(20);
   uint32_t dma_status = bench.host.read(tb::CSR_DMA_STATUS);
-  uint32_t status = bench.host.read(CSR_STATUS);
+  uint32_t status = channel.read("run during the load: STATUS", CSR_STATUS);
   if (!(dma_status & tb::DMA_BUSY)) bench.fail("run during the load: the transfer ended before the run command was checked");
   if (!(status & (1u << STATUS_HALTED)) || !bench.trace.issues.empty())
     bench.fail("run during the load: STATUS " + hex(status) + " and " + std::to_string(bench.trace.issues.size()) +
                " bundles issued, the core must stay halted");
-  expect_end(bench, "program load", wait_dma(bench), tb::DMA_DONE);
+  expect_end(channel, "program load", finish_dma(channel), tb::DMA_DONE);
   if (!bench.trace.issues.empty()) bench.fail("run during the load: bundles issued after the load");
+  for (uint32_t bundle : {0u, 1u, 4u, 199u})
+    for (uint32_t word = 0; word < 4; ++word)
+      channel.read("program load: bundle " + std::to_string(bundle) + " word " + std::to_string(word),
+                   HOST_IMEM_BASE + 16 * bundle + 4 * word);
 
   Scenario scenario = make_scenario("dma_start_checks", image);
   scenario.preloaded = true;
@@ -624,8 +738,9 @@ TOP_TEST(dma_soft_reset) {
   const uint32_t internal = 0x9000;
   std::vector<uint8_t> old = random_bytes(bench, 16 * beats);
   std::vector<uint8_t> source = random_bytes(bench, 16 * beats);
+  Channel channel(bench);
   bench.memory.store(0x70000000u, source);
-  write_dmem(bench, internal, old);
+  write_dmem(channel, internal, old);
 
   for (int round = 0; round < 2; ++round) {
     const bool reading = round == 0;
@@ -639,9 +754,9 @@ TOP_TEST(dma_soft_reset) {
     std::vector<uint8_t> system_before = bench.memory.load(0x71000000u, 16 * beats);
     std::vector<uint8_t> dmem_before = read_dmem(bench, internal, 16 * beats);
     if (reading)
-      start_dma(bench, {0x70000000u, internal, 16 * beats, tb::DMA_TO_DMEM});
+      start_dma(channel, {0x70000000u, internal, 16 * beats, tb::DMA_TO_DMEM});
     else
-      start_dma(bench, {internal, 0x71000000u, 16 * beats, tb::DMA_FROM_DMEM});
+      start_dma(channel, {internal, 0x71000000u, 16 * beats, tb::DMA_FROM_DMEM});
 
     // stop inside the second burst
     const tb::AxiCounters &counters = bench.memory.counters();
@@ -649,14 +764,15 @@ TOP_TEST(dma_soft_reset) {
     bench.tick_until([&] { return (reading ? counters.read_beats : counters.write_beats) == taken; }, 20000,
                      "the middle of the second burst");
     bench.memory.set_drain(true);
+    channel.model.host_write(CSR_CTRL, 1u << CTRL_DMA_RESET);
     tb::HostOpPtr reset = bench.host.post_write(CSR_CTRL, 1u << CTRL_DMA_RESET);
     bench.host.wait(reset);
     bench.note(name + ": CTRL.DMA_RESET write answered in cycle " + std::to_string(reset->response_cycle));
     bench.tick(12);
-    uint32_t status = bench.host.read(CSR_STATUS);
+    uint32_t status = channel.read(name + ": STATUS during the DMA soft reset", CSR_STATUS);
     if (!(status & (1u << STATUS_DMA_RESET))) bench.fail(name + ": STATUS.DMA_RESET clear while CTRL.DMA_RESET is 1");
-    start_dma(bench, {0x72000000u, 0x100, 16, tb::DMA_TO_DMEM});
-    bench.host.write(CSR_CTRL, 0);
+    start_dma(channel, {0x72000000u, 0x100, 16, tb::DMA_TO_DMEM});
+    channel.write(CSR_CTRL, 0);
 
     // the first START of the polling loop that finds the drain over starts the next transfer
     uint32_t dma_status = 0;
@@ -667,8 +783,13 @@ TOP_TEST(dma_soft_reset) {
           return !(status & (1u << STATUS_DMA_RESET));
         },
         20000, "the end of the drain");
-    expect_value(bench, name + ": DMA_STATUS after the drain", 0, dma_status);
-    expect_value(bench, name + ": IRQ_STATUS DMA bits after the drain", 0,
+    channel.model.dma_drain_end();
+    expect_value(bench, name + ": STATUS after the drain", channel.model.host_read(CSR_STATUS), status);
+    expect_value(bench, name + ": DMA_STATUS after the drain", channel.model.host_read(tb::CSR_DMA_STATUS), dma_status);
+    if (channel.model.host_read(tb::CSR_DMA_STATUS) != 0)
+      bench.fail(name + ": the model reports an outcome after the drain");
+    expect_value(bench, name + ": IRQ_STATUS DMA bits after the drain",
+                 channel.model.irq_status() & (3u << IRQ_DMA_DONE),
                  bench.host.read(CSR_IRQ_STATUS) & (3u << IRQ_DMA_DONE));
     if (!bench.memory.idle() || bench.memory.offering()) bench.fail(name + ": system memory bus not idle after the drain");
     bench.memory.set_drain(false);
@@ -706,9 +827,10 @@ TOP_TEST(dma_soft_reset) {
     // a transfer started right after the drain runs in full
     std::vector<uint8_t> next = random_bytes(bench, 16 * 17);
     bench.memory.store(0x73000ff0u, next);
-    expect_end(bench, name + ": next transfer", run_dma(bench, {0x73000ff0u, 0xa000, 16 * 17, tb::DMA_TO_DMEM}),
+    expect_end(channel, name + ": next transfer", run_dma(channel, {0x73000ff0u, 0xa000, 16 * 17, tb::DMA_TO_DMEM}),
                tb::DMA_DONE);
-    same_bytes(bench, name + ": next transfer", 0xa000, next, read_dmem(bench, 0xa000, 16 * 17));
+    same_bytes(bench, name + ": next transfer", 0xa000, model_dmem(channel.model, 0xa000, 16 * 17),
+               read_dmem(bench, 0xa000, 16 * 17));
   }
 }
 
@@ -720,6 +842,7 @@ TOP_TEST(dma_reset_first_cycle) {
   timing.ar_ready_percent = 100;
   timing.read_latency = 0;
   bench.memory.set_timing(timing);
+  Channel channel(bench);
 
   tb::HostOpPtr probe = bench.host.post_write(CSR_SCRATCH, 1);
   bench.host.wait(probe);
@@ -732,26 +855,29 @@ TOP_TEST(dma_reset_first_cycle) {
     const uint32_t source = 0x74000000u + 16 * static_cast<uint32_t>(gap);
     std::vector<uint8_t> next = random_bytes(bench, 16);
     bench.memory.store(source, next);
-    write_dmem(bench, 0xb000, std::vector<uint8_t>(16, 0));
-    write_dmem(bench, 0xc000, std::vector<uint8_t>(16, 0));
+    write_dmem(channel, 0xb000, std::vector<uint8_t>(16, 0));
+    write_dmem(channel, 0xc000, std::vector<uint8_t>(16, 0));
 
     // one beat held in system memory keeps the drain running after CTRL.DMA_RESET is cleared
     bench.memory.clear_counters();
     bench.memory.hold_reads_until(UINT64_MAX);
-    start_dma(bench, {0x75000000u, 0xc000, 16, tb::DMA_TO_DMEM});
+    start_dma(channel, {0x75000000u, 0xc000, 16, tb::DMA_TO_DMEM});
     bench.tick_until([&] { return bench.memory.counters().read_bursts == 1; }, 2000, "the AR of the held beat");
     bench.memory.set_drain(true);
-    bench.host.write(CSR_CTRL, 1u << CTRL_DMA_RESET);
+    channel.write(CSR_CTRL, 1u << CTRL_DMA_RESET);
     bench.tick(5);
-    bench.host.write(CSR_CTRL, 0);
+    channel.write(CSR_CTRL, 0);
     bench.tick(10);
-    if (!(bench.host.read(CSR_STATUS) & (1u << STATUS_DMA_RESET)))
+    if (!(channel.read(name + ": STATUS during the drain", CSR_STATUS) & (1u << STATUS_DMA_RESET)))
       bench.fail(name + ": STATUS.DMA_RESET clear with a read burst outstanding");
-    program_dma(bench, {source, 0xb000, 16, tb::DMA_TO_DMEM});
+    program_dma(channel, {source, 0xb000, 16, tb::DMA_TO_DMEM});
 
     const uint64_t handshake = bench.cycle() + 4;
     const uint64_t effect = handshake + latency - 1;
     const uint64_t last_beat = effect - static_cast<uint64_t>(gap);
+    // The model has no bus timing, so it is told that the drain ended before a START that the drain table accepts.
+    if (accepted) channel.model.dma_drain_end();
+    channel.model.host_write(tb::CSR_DMA_CTRL, tb::dma_ctrl(tb::DMA_TO_DMEM));
     tb::HostOpPtr start = bench.host.post_write(tb::CSR_DMA_CTRL, tb::dma_ctrl(tb::DMA_TO_DMEM));
     start->not_before = handshake;
     bench.memory.hold_reads_until(last_beat);
@@ -763,17 +889,20 @@ TOP_TEST(dma_reset_first_cycle) {
       bench.fail(name + ": START or R beat not placed at the planned cycles");
 
     uint32_t status = wait_dma(bench);
+    channel.model.dma_drain_end();
+    channel.model.dma_transfer(channel.system);
     bench.memory.set_drain(false);
     bench.note(name + ": " + (status & tb::DMA_DONE ? "accepted" : "ignored"));
     if (accepted) {
-      expect_end(bench, name, status, tb::DMA_DONE);
-      same_bytes(bench, name, 0xb000, next, read_dmem(bench, 0xb000, 16));
+      expect_end(channel, name, status, tb::DMA_DONE);
     } else {
-      expect_value(bench, name + ": DMA_STATUS", 0, status);
-      same_bytes(bench, name, 0xb000, std::vector<uint8_t>(16, 0), read_dmem(bench, 0xb000, 16));
+      if (channel.model.host_read(tb::CSR_DMA_STATUS) != 0) bench.fail(name + ": the model reports an ignored START");
+      expect_value(bench, name + ": DMA_STATUS", channel.model.host_read(tb::CSR_DMA_STATUS), status);
     }
-    same_bytes(bench, name + ": held beat discarded", 0xc000, std::vector<uint8_t>(16, 0), read_dmem(bench, 0xc000, 16));
-    bench.host.write(CSR_IRQ_STATUS, 0xff);
+    same_bytes(bench, name, 0xb000, model_dmem(channel.model, 0xb000, 16), read_dmem(bench, 0xb000, 16));
+    same_bytes(bench, name + ": held beat discarded", 0xc000, model_dmem(channel.model, 0xc000, 16),
+               read_dmem(bench, 0xc000, 16));
+    channel.write(CSR_IRQ_STATUS, 0xff);
   }
   bench.memory.hold_reads_until(0);
 }

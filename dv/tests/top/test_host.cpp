@@ -53,43 +53,6 @@ std::vector<std::pair<uint32_t, uint32_t>> small_stream_setup(Bench &bench) {
   return {{CSR_IN_FORMAT, 1}, {CSR_LINE_WIDTH, lanes}, {CSR_OUT_WIDTH, lanes}, {CSR_WFL_THRESHOLD, 0}};
 }
 
-// the DMA channel registers as the register table gives them, with no transfer started
-class DmaRegisters {
- public:
-  static bool holds(uint32_t offset) { return offset >= tb::CSR_DMA_SRC && offset <= tb::CSR_DMA_ERROR_ADDR; }
-
-  uint32_t read(uint32_t offset) const {
-    switch (offset) {
-      case tb::CSR_DMA_SRC: return source_;
-      case tb::CSR_DMA_DST: return destination_;
-      case tb::CSR_DMA_LENGTH: return length_;
-      case tb::CSR_DMA_CTRL: return control_;
-      default: return 0;
-    }
-  }
-
-  // false where the write answers SLVERR
-  bool write(uint32_t offset, uint32_t value, uint8_t strobe) {
-    uint32_t mask = 0;
-    for (int k = 0; k < 4; ++k)
-      if (strobe & (1u << k)) mask |= 0xffu << (8 * k);
-    auto merge = [&](uint32_t &reg, uint32_t field) { reg = ((reg & ~mask) | (value & mask)) & field; };
-    switch (offset) {
-      case tb::CSR_DMA_SRC: merge(source_, 0xffffffffu); return true;
-      case tb::CSR_DMA_DST: merge(destination_, 0xffffffffu); return true;
-      case tb::CSR_DMA_LENGTH: merge(length_, tb::DMA_LENGTH_MASK); return true;
-      case tb::CSR_DMA_CTRL: merge(control_, 0x6); return true;
-      default: return false;
-    }
-  }
-
- private:
-  uint32_t source_ = 0;
-  uint32_t destination_ = 0;
-  uint32_t length_ = 0;
-  uint32_t control_ = 0;
-};
-
 // one frame line of MAX_LINE pixels through pop, subtract and push, under the reset values of the stream registers
 Program full_line_program(int words) {
   Program program;
@@ -358,29 +321,21 @@ TOP_TEST(core_reset_first_access) {
   tb::run_and_compare(bench, scenario);
 }
 
-// reset values, read-only and unmapped offsets, byte strobes, against the model and the DMA register table
+// reset values, read-only and unmapped offsets and byte strobes against the model
 TOP_TEST(register_access) {
   const tb::BuildConfig &config = bench.config();
   Model model(model_config(config));
-  DmaRegisters dma;
 
   auto check_read = [&](uint32_t offset) {
-    bool channel = DmaRegisters::holds(offset);
-    uint32_t expected = channel ? dma.read(offset) : model.host_read(offset);
-    Response response = !channel && model.host_error() ? Response::SlvErr : Response::Okay;
+    uint32_t expected = model.host_read(offset);
+    Response response = model.host_error() ? Response::SlvErr : Response::Okay;
     uint32_t seen = bench.host.read(offset, response);
     if (offset == CSR_CYCLE_LO || offset == CSR_STREAM_STATUS) return;
     expect_value(bench, "read of " + hex(offset), expected, seen);
   };
   auto check_write = [&](uint32_t offset, uint32_t value, uint8_t strobe) {
-    bool error = false;
-    if (DmaRegisters::holds(offset)) {
-      error = !dma.write(offset, value, strobe);
-    } else {
-      model.host_write(offset, value, strobe);
-      error = model.host_error();
-    }
-    bench.host.write(offset, value, error ? Response::SlvErr : Response::Okay, strobe);
+    model.host_write(offset, value, strobe);
+    bench.host.write(offset, value, model.host_error() ? Response::SlvErr : Response::Okay, strobe);
   };
 
   for (uint32_t offset = 0; offset < 0x100; offset += 4) check_read(offset);
@@ -431,18 +386,26 @@ TOP_TEST(register_access) {
   for (uint32_t offset = 0; offset < 0x60; offset += 4) check_read(offset);
   for (uint32_t offset = 0x080; offset < 0x0a0; offset += 4) check_read(offset);
 
-  // a START of zero beats inside the data memory ends as done with no traffic and keeps the channel registers
+  // A START of zero beats inside the data memory ends as done with no traffic and keeps the channel registers.
+  // The model ends it at once, and the host reads it 10 cycles later.
   check_write(tb::CSR_DMA_DST, 0x0001fff0, 0xf);
   check_write(tb::CSR_DMA_LENGTH, 0x0000000f, 0xf);
   check_write(CSR_IRQ_STATUS, 0xff, 0xf);
   check_write(tb::CSR_DMA_CTRL, tb::dma_ctrl(tb::DMA_TO_DMEM), 0xf);
   bench.tick(10);
-  expect_value(bench, "DMA_STATUS after a START of zero beats", tb::DMA_DONE, bench.host.read(tb::CSR_DMA_STATUS));
+  expect_value(bench, "DMA_STATUS after a START of zero beats", model.host_read(tb::CSR_DMA_STATUS),
+               bench.host.read(tb::CSR_DMA_STATUS));
+  if (model.host_read(tb::CSR_DMA_STATUS) != tb::DMA_DONE)
+    bench.fail("the model ends a START of zero beats with DMA_STATUS " + hex(model.host_read(tb::CSR_DMA_STATUS)) +
+               ", DONE alone expected");
   uint32_t irq = bench.host.read(CSR_IRQ_STATUS);
-  if ((irq & (3u << IRQ_DMA_DONE)) != (1u << IRQ_DMA_DONE))
-    bench.fail("IRQ_STATUS after a START of zero beats is " + hex(irq) + ", DMA_DONE alone expected");
+  uint32_t model_irq = model.host_read(CSR_IRQ_STATUS);
+  if ((irq & (3u << IRQ_DMA_DONE)) != (model_irq & (3u << IRQ_DMA_DONE)) ||
+      (model_irq & (3u << IRQ_DMA_DONE)) != (1u << IRQ_DMA_DONE))
+    bench.fail("IRQ_STATUS after a START of zero beats is " + hex(irq) + ", the model gives " + hex(model_irq) +
+               " and DMA_DONE alone is expected");
   for (uint32_t offset = 0x080; offset < 0x090; offset += 4) check_read(offset);
-  expect_value(bench, "DMA_ERROR_ADDR", 0, bench.host.read(tb::CSR_DMA_ERROR_ADDR));
+  check_read(tb::CSR_DMA_ERROR_ADDR);
 
   // CYCLE_HI holds what the last CYCLE_LO read latched
   bench.host.read(CSR_CYCLE_LO);
