@@ -305,7 +305,8 @@ failing one must be written, the failing one must not, and each later burst may 
      - 4 (limit 4)
 
 The wiring through ``fbd_host`` and ``fbd_top`` is exercised by the top-level tests, which program the channel
-through the host's AXI4-Lite port against a system-memory model on the AXI4 master port.
+through the host's AXI4-Lite port against a system-memory model on the AXI4 master port. Register values, status
+bits and memory contents after each transfer are compared with the bundle-level model.
 
 .. list-table:: Top-level DMA tests
    :header-rows: 1

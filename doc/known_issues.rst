@@ -15,9 +15,12 @@ Features not in this release
    * - Layout and equivalence (``make pnr``)
      - Not built. Synthesis and timing run at full size before placement (``make synth``), and no routed
        netlist exists yet.
-   * - DMA in the reference model
-     - The bundle-level model has no DMA registers and no transfers. Top-level DMA tests take their expected
-       values from the register table, the system-memory model and the data that ``DmaTraffic`` keeps.
+   * - DMA timing in the reference model
+     - The bundle-level model holds the DMA registers, the start checks and the result of a transfer, but no bus
+       timing. A test applies a transfer to the model when it sees ``BUSY`` fall, the cycle of a drain end comes
+       from the DMA chapter, the contents after a transfer stopped by the soft reset are checked by hand (old or
+       new data), and ``dma_traffic_program`` still checks data memory against the copy that ``DmaTraffic``
+       keeps.
    * - Cover points of the test plan
      - The design has no covergroups, so the cover points in :doc:`verification` are targeted by named tests
        but not counted. ``make coverage`` measures lines and branches only.

@@ -2,7 +2,8 @@ Verification plan
 =================
 
 The block is verified against one transaction-level reference model, ``fbd::Model`` in ``dv/model``, written
-from the reference manual without reference to the RTL. The top-level testbench is a C++ harness around the
+from the reference manual without reference to the RTL. The model includes the host registers and the DMA channel, whose
+transfers it applies to its memories when the test sees a transfer end. The top-level testbench is a C++ harness around the
 Verilator model of ``fbd_top``. It loads a program through the host slave, drives the input stream, drains the
 output stream, and runs the same program on the reference model. A bound trace probe reports every issued
 bundle, its stall class and every register write, so the two are compared bundle by bundle. Expected images come
