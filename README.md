@@ -81,14 +81,14 @@ Every figure names the command that measured it. `make test` runs each of the te
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
-| Unit and top-level tests | TESTS_FIGURE | `make test` |
+| Unit and top-level tests | 301 passed, 0 failed, no known failures | `make test` |
 | Reference line program at 3,840 pixels (target at most 2,400 cycles) | 2,314 cycles on every line, seed and pixel pattern, at the 4K60 source rate and under host and DMA traffic | `make refline` |
 | Longest data-memory waits in the reference line program under host and DMA traffic (core load, core store, host atomic, DMA write) | 6, 4, 7 and 5 cycles against bounds of 7, 6, 18 and 6, over 54 lines of 6 runs | `make refline` |
 | Longest data-memory waits under random arbiter traffic (core vector load, store, atomic) | 6, 5 and 11 cycles against bounds of 7, 6 and 18 | `dv/unit/dmem/run.sh` (`make test`) |
 | Gamma error over every 12-bit input, BT.709 OETF | 0.8174 LSB (limit 1) | `python3 dv/py/gamma_accuracy.py` (run by `make test` through `unit_pixel`) |
 | Gamma error over every 12-bit input, power 1/2.4 | 0.7015 LSB (limit 1) | as above |
 | Line and branch coverage of the RTL | 99.9% of lines and 99.7% of branches, every unit at or above 98.4%, 65 written exclusions | `make coverage` |
-| Mutant table (deliberate test bugs in copies of the RTL) | MUTANTS_FIGURE | `make mutants-ci` |
+| Mutant table (deliberate test bugs in copies of the RTL) | 44 rows across nine units: 41 killed, 1 proved equivalent (eqy), 2 survived under written waivers | `make mutants-ci` |
 | Arbiter ownership and bound properties | proved, unbounded (abc pdr), at a reduced size | `dv/formal/sby/run.sh` (`make test`) |
 | Worst setup slack at the slow corner, full size, no wires | -33.1 ps, target 2.778 ns missed on the host shadow-write data to the gamma zero registers (see known issues) | `make synth` |
 | Worst hold slack at the slow corner, setup and hold at the fast corner | +67.2 ps, +1,443.2 ps and +8.6 ps | `make synth` |

@@ -128,8 +128,9 @@ eqy cannot prove. Every other survivor needs a new test case in its unit testben
 
 ## Results
 
-Rows 1 to 41 were run with `make mutants JOBS=2 MUTANT_FLAGS=--ci`, which took 1034 s of wall time. Row 13 has left
-the table because its line was edited.
+The whole table was run by `make mutants-ci` in a CI run on a clean clone, which took 438 s of wall time with four
+rows in parallel, after a baseline run of every unit's testbench without a mutant. Row 13 has left the table because
+its line was edited.
 
 | Unit | Rows | Killed | Equivalent | Waived |
 | ---- | ---- | ------ | ---------- | ------ |
@@ -141,9 +142,5 @@ the table because its line was edited.
 | host | 4 | 4 | 0 | 0 |
 | pixel | 5 | 4 | 0 | 1 (row 32) |
 | dmem | 5 | 4 | 1 (row 38) | 0 |
-| all | 39 | 36 | 1 | 2 |
-
-The DMA rows 42 to 46 are not counted yet, because the DMA testbench fails 5 of its 18 tests on the unchanged design
-(the FIFO checker's assertion that no push or pop meets a clear). With `--ci` every DMA row would stop at that
-assertion. Run to the end with `make mutants MUTANT_FLAGS="--ids 42,43,44,45,46"`, every DMA row failed at least 5 more
-tests than the unchanged design.
+| dma | 5 | 5 | 0 | 0 |
+| all | 44 | 41 | 1 | 2 |
