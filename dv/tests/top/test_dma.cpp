@@ -7,12 +7,15 @@
 #include <optional>
 
 #include "fbd_model.h"
+#include "line_pixel_program.h"
 #include "top_tests.h"
 
 namespace fbd {
 namespace top {
 
 namespace {
+
+using namespace line_pixel;
 
 constexpr uint32_t GAMMA_CTRL = 0x0c0;
 constexpr uint32_t GAMMA_ZERO = 0x0c8;
@@ -237,111 +240,6 @@ void expect_bursts(Bench &bench, const std::string &what, size_t first, uint32_t
   }
 }
 
-// line program of the pixel tests with gamma, matrix, 4:2:2 and the window filter
-
-const int matrix[3][3] = {{186, 627, 63}, {-103, -345, 448}, {448, -407, -41}};
-const int32_t matrix_bias[3] = {64 << 15, 512 << 15, 512 << 15};
-const int matrix_shift = 15;
-const int kernel5[5] = {1, 4, 6, 4, 1};
-const int kernel3[3] = {1, 2, 1};
-const int first_filter_set = 3;
-const int chroma_taps[4] = {40, 30, 12, 2};
-const int chroma_shift = 7;
-
-struct Shape {
-  int lanes;
-  int rows;
-  int taps;
-  int words;
-  int width;
-};
-
-struct Block {
-  uint64_t scalar[12] = {};
-  uint64_t vector[12] = {};
-  uint32_t pixel[12] = {};
-};
-
-// Block j carries stage 0 of word j, stage 1 of word j - 1, stage 2 of word j - 2 and stage 3 of word j - 3.
-Block line_block(const Shape &shape, int j, bool first_line) {
-  Block block;
-  const int n = shape.words;
-  if (j < n) {
-    for (int component = 0; component < 3; ++component) block.scalar[component] = s_pop(1 + component);
-    block.pixel[1] = p_raw(POP_GAMMA, 4, 1, 0, 0);
-    block.pixel[6] = p_raw(POP_GAMMA, 5, 2, 0, 0);
-    block.pixel[8] = p_raw(POP_GAMMA, 6, 3, 0, 0);
-  }
-  int k = j - 1;
-  if (k >= 0 && k < n) {
-    block.vector[2] = v_dotr(8, 4, 5, 6, 1, DOT_BASE_BIAS, 0, false, true);
-    block.vector[3] = v_dotr(7, 4, 5, 6, 0, DOT_BASE_BIAS, 0, false, true);
-    block.vector[4] = v_dotr(9, 4, 5, 6, 2, DOT_BASE_BIAS, 0, false, true);
-  }
-  if (k >= 0 && k <= n) block.scalar[8] = s_adv(7, k == 0 && first_line ? ADV_FIRST : ADV_NORMAL);
-  k = j - 2;
-  if (k >= 0 && k <= n) block.pixel[5] = p_raw(POP_DOWN, 10, 8, 9, 0, k == 0);
-  if (k >= 1 && k <= n) {
-    for (int row = 0; row < shape.taps; ++row)
-      block.vector[5 + row] = v_doth(11, first_filter_set + row, shape.taps == 5, row == 0 ? DOT_BASE_ZERO : DOT_BASE_ACC,
-                                     0, true, row == shape.taps - 1, shape.rows - shape.taps + row, 0);
-  }
-  k = j - 3;
-  if (k >= 1 && k <= n) {
-    block.pixel[3] = p_raw(POP_PACKLO, 12, 11, 10);
-    block.pixel[4] = p_raw(POP_PACKHI, 13, 11, 10);
-    bool last_word = k == n;
-    bool low_only = last_word && shape.width - shape.lanes * (n - 1) <= shape.lanes / 2;
-    block.scalar[5] = s_push(12, low_only);
-    if (!low_only) block.scalar[6] = s_push(13, last_word);
-  }
-  return block;
-}
-
-void emit_block(Program &program, const Block &block) {
-  for (int index = 0; index < 12; ++index) program.add(block.scalar[index], block.vector[index], block.pixel[index]);
-}
-
-uint32_t line_body(Program &program, const Shape &shape, bool first_line) {
-  program.add(s_wfl());
-  for (int j = 0; j <= shape.words + 3; ++j) emit_block(program, line_block(shape, j, first_line));
-  return program.here() - 1;
-}
-
-Program line_program(const Shape &shape, int lines) {
-  Program program;
-  program.add(s_li(6, lines - 1));
-  program.nops(2);
-  program.add(s_wff());
-  line_body(program, shape, true);
-  uint32_t line_loop = program.add();
-  program.nops(2);
-  uint32_t line_end = line_body(program, shape, false);
-  program.set_scalar(line_loop, s_loopr(6, line_end));
-  program.add(s_halt());
-  return program;
-}
-
-std::string join(const int *values, int count) {
-  std::ostringstream text;
-  for (int index = 0; index < count; ++index) text << (index ? "," : "") << values[index];
-  return text.str();
-}
-
-void write_raw(const std::string &path, const std::vector<uint16_t> &values) {
-  std::ofstream file(path, std::ios::binary);
-  for (uint16_t value : values) {
-    char bytes[2] = {static_cast<char>(value & 0xff), static_cast<char>(value >> 8)};
-    file.write(bytes, 2);
-  }
-}
-
-int run_python(const std::string &arguments) {
-  const char *python = std::getenv("PYTHON");
-  std::fflush(stdout);
-  return std::system((std::string(python ? python : "python3") + " " + arguments).c_str());
-}
-
 // segment words of the reference tables by shadow-window offset, and the four GAMMA_ZERO values
 bool reference_tables(Bench &bench, const std::string &root, const std::string &stem, std::vector<uint32_t> &words,
                       uint32_t zeros[4]) {
@@ -410,7 +308,7 @@ TOP_TEST(dma_program_tables) {
   int filter_shift = 0;
   while ((1 << filter_shift) < kernel_sum * kernel_sum) ++filter_shift;
 
-  Scenario scenario = make_scenario(name, line_program(shape, lines));
+  Scenario scenario = make_scenario(name, line_program(shape, lines, 1));
   uint32_t chroma = (static_cast<uint32_t>(chroma_taps[0]) & 0xff) | (static_cast<uint32_t>(chroma_taps[1]) << 8) |
                     (static_cast<uint32_t>(chroma_taps[2]) << 15) | (static_cast<uint32_t>(chroma_taps[3]) << 22) |
                     (static_cast<uint32_t>(chroma_shift) << 29);

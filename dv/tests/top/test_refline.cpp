@@ -6,12 +6,17 @@
 #include <sstream>
 
 #include "fbd_traffic.h"
+#include "line_pixel_program.h"
 #include "top_tests.h"
 
 namespace fbd {
 namespace top {
 
 namespace {
+
+using line_pixel::join;
+using line_pixel::run_python;
+using line_pixel::write_raw;
 
 constexpr uint32_t GAMMA_CTRL = 0x0c0;
 constexpr uint32_t GAMMA_ZERO = 0x0c8;
@@ -273,25 +278,6 @@ std::vector<uint16_t> line_codes(Bench &bench, int width, int pattern, int line)
   return codes;
 }
 
-std::string join(const int *values, int count) {
-  std::ostringstream text;
-  for (int index = 0; index < count; ++index) text << (index ? "," : "") << values[index];
-  return text.str();
-}
-
-void write_raw(const std::string &path, const std::vector<uint16_t> &values) {
-  std::ofstream file(path, std::ios::binary);
-  for (uint16_t value : values) {
-    char bytes[2] = {static_cast<char>(value & 0xff), static_cast<char>(value >> 8)};
-    file.write(bytes, 2);
-  }
-}
-
-int run_python(const std::string &arguments) {
-  const char *python = std::getenv("PYTHON");
-  std::fflush(stdout);
-  return std::system((std::string(python ? python : "python3") + " " + arguments).c_str());
-}
 
 bool add_gamma_tables(Bench &bench, const std::string &root, const std::string &stem, Scenario &scenario) {
   std::string path = stem + "_tables.txt";
