@@ -428,6 +428,15 @@ class Bench {
 
   bool after_reset() const { return reset_cycle >= 0 && int64_t(cycle) > reset_cycle; }
 
+  // burst rules of one accepted AR or AW
+  Burst accept_request(const char* channel, uint32_t address, uint32_t length, int size, int type, int id) {
+    Burst burst{address, length + 1};
+    expect(size == 4 && type == 1 && id == 0, "%s size %d burst %d id %d", channel, size, type, id);
+    expect(burst.beats <= 16 && (burst.address & 15) == 0 && (burst.address & 4095) + 16 * burst.beats <= 4096,
+           "%s 0x%08x length %u breaks the burst rules", channel, burst.address, burst.beats);
+    return burst;
+  }
+
   void observe() {
     Vfbd_dma& top = *top_;
     if (dma_reset && reset_cycle < 0) reset_cycle = int64_t(cycle);
@@ -439,12 +448,8 @@ class Bench {
     if (ar_new && after_reset()) error("AR offered after the soft reset");
     ar_waiting_ = top.m_axi_arvalid && !top.m_axi_arready;
     if (top.m_axi_arvalid && top.m_axi_arready) {
-      Burst burst{uint32_t(top.m_axi_araddr), uint32_t(top.m_axi_arlen) + 1};
-      expect(top.m_axi_arsize == 4 && top.m_axi_arburst == 1 && top.m_axi_arid == 0,
-             "AR size %d burst %d id %d", top.m_axi_arsize, top.m_axi_arburst, top.m_axi_arid);
-      expect(burst.beats <= 16 && (burst.address & 15) == 0 &&
-                 (burst.address & 4095) + 16 * burst.beats <= 4096,
-             "AR 0x%08x length %u breaks the burst rules", burst.address, burst.beats);
+      Burst burst = accept_request("AR", top.m_axi_araddr, top.m_axi_arlen, top.m_axi_arsize, top.m_axi_arburst,
+                                   top.m_axi_arid);
       read_queue_.push_back(burst);
       reads_seen.push_back(burst);
       outstanding_reads_++;
@@ -473,12 +478,8 @@ class Bench {
     if (aw_new && after_reset()) error("AW offered after the soft reset");
     aw_waiting_ = top.m_axi_awvalid && !top.m_axi_awready;
     if (top.m_axi_awvalid && top.m_axi_awready) {
-      Burst burst{uint32_t(top.m_axi_awaddr), uint32_t(top.m_axi_awlen) + 1};
-      expect(top.m_axi_awsize == 4 && top.m_axi_awburst == 1 && top.m_axi_awid == 0,
-             "AW size %d burst %d id %d", top.m_axi_awsize, top.m_axi_awburst, top.m_axi_awid);
-      expect(burst.beats <= 16 && (burst.address & 15) == 0 &&
-                 (burst.address & 4095) + 16 * burst.beats <= 4096,
-             "AW 0x%08x length %u breaks the burst rules", burst.address, burst.beats);
+      Burst burst = accept_request("AW", top.m_axi_awaddr, top.m_axi_awlen, top.m_axi_awsize, top.m_axi_awburst,
+                                   top.m_axi_awid);
       WriteBurst pending;
       pending.burst = burst;
       pending.index = aw_index_++;
