@@ -3,8 +3,8 @@ Design review
 
 The architecture was reviewed before design by reviewers who had only the requirements and the plan. Each row
 below is a fault they showed with a concrete case, the fix taken into the architecture, and the test or run that
-covers it. A second reading of the plan gave rows S1 to S6. "Not yet covered" means that no test or run in the
-project exercises the row today.
+covers it. A second reading of the plan gave rows S1 to S6. Every row is covered today by the tests or runs
+named in its last column.
 
 .. list-table::
    :header-rows: 1
@@ -20,7 +20,9 @@ project exercises the row today.
        and 2,520 per line.
      - critical
      - Only data-memory accesses occupy the port. Pops, pushes and advances issue during its interval.
-     - top-level test ``port_interval_streams`` (pop, push and advance inside a load or store interval with no stall), scalar testbench. The reference program's count is not yet measured.
+     - top-level test ``port_interval_streams`` (pop, push and advance inside a load or store interval with no
+       stall), scalar testbench, reference line program tests ``refline_3840`` and ``refline_camera_rate``
+       (2,314 cycles on every line against the 2,400-cycle target, ``make refline``)
    * - R2
      - A host fetch-and-add on a word of the chroma ring blocked the core's vector store through the
        pending-address table, so a store and a load no longer fitted in 19 cycles.
@@ -42,16 +44,16 @@ project exercises the row today.
      - critical
      - 64-bit banks of two 32-bit macros side by side.
      - the bound derivation in the data-memory chapter (``L_LD + L_ST`` = 15 of 19 cycles), top-level test
-       ``dmem_chroma_ring`` (a store and a load per word, 15 cycles a word). The reference program's count is not
-       yet measured.
+       ``dmem_chroma_ring`` (a store and a load per word, 15 cycles a word), the reference line program's
+       19-cycle loop body (``make refline``)
    * - R5
      - Gamma active and shadow banks shared one macro, so back-to-back gammas starved shadow writes and hung the
        host bus.
      - major
      - Each bank sits in its own macros, and a shadow write waits only for a gamma still reading the old bank.
      - pixel testbench (shadow writes during back-to-back gammas with six swaps, longest wait two cycles),
-       top-level test ``pixel_gamma_swap``. The top-level test ``pixel_gamma_shadow_writes`` is a known failure of
-       the test itself (see the known issues).
+       top-level tests ``pixel_gamma_swap``, ``pixel_gamma_shadow_writes`` and
+       ``pixel_gamma_shadow_writes_after_swap``
    * - R6
      - The loop buffer kept only bundles fetched in the first iteration, so a bundle skipped by a branch then
        played stale on iteration 2.
