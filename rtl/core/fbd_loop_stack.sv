@@ -25,6 +25,7 @@ module fbd_loop_stack
 
   localparam int unsigned DepthBits = $clog2(LOOP_LEVELS + 1);
   localparam int unsigned LevelBits = $clog2(LOOP_LEVELS);
+  localparam int unsigned ViewLevels = 2 ** LevelBits;
 
   typedef struct packed {
     logic [PC_BITS-1:0] start_pc;
@@ -34,6 +35,7 @@ module fbd_loop_stack
   } loop_entry_t;
 
   loop_entry_t                   entry_q         [LOOP_LEVELS];
+  loop_entry_t                   entry_view      [ ViewLevels];
   logic        [  DepthBits-1:0] depth_q;
 
   logic        [  LevelBits-1:0] inner_level;
@@ -54,8 +56,17 @@ module fbd_loop_stack
   loop_entry_t                   new_entry;
 
   // innermost entry and end check
+  // The view repeats the top level up to a power of two, so that the unused reads at depth 0 stay inside.
+  for (genvar level = 0; level < ViewLevels; level++) begin : g_entry_view
+    if (level < LOOP_LEVELS) begin : g_level
+      assign entry_view[level] = entry_q[level];
+    end else begin : g_spare
+      assign entry_view[level] = entry_q[LOOP_LEVELS-1];
+    end
+  end
+
   assign inner_level = LevelBits'(depth_q - 1'b1);
-  assign inner_entry = entry_q[inner_level];
+  assign inner_entry = entry_view[inner_level];
   assign inner_valid = depth_q != '0;
   assign inner_start = inner_entry.start_pc;
   assign inner_end = inner_entry.end_pc;
@@ -85,7 +96,7 @@ module fbd_loop_stack
   end
 
   // push checks against the stack after the fetch step
-  assign enclosing_end = entry_q[step_level].end_pc;
+  assign enclosing_end = entry_view[step_level].end_pc;
   assign body_span = {1'b0, push_end} - push_start;
   assign overflow = step_depth == DepthBits'(LOOP_LEVELS);
   assign nest = ({1'b0, push_end} < push_start) ||

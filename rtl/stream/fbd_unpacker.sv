@@ -33,6 +33,7 @@ module fbd_unpacker
   localparam int unsigned Entries = 3;
   localparam int unsigned EntryBits = 2;
   localparam int unsigned SlotBits = $clog2(GroupSlots);
+  localparam int unsigned ViewEntries = 2 ** EntryBits;
   localparam int unsigned GroupContainers = LANES * COMPONENTS_MAX;
   localparam int unsigned ContainerBits = $clog2(GroupContainers + 1);
   localparam int unsigned LaneCountBits = $clog2(LANES + 1);
@@ -50,6 +51,14 @@ module fbd_unpacker
   logic [      Entries-1:0]                                complete_q;
 
   logic [    EntryBits-1:0]                                write_pointer_q;
+  // read views, a power of two deep
+  logic [  ViewEntries-1:0][GroupSlots-1:0][AXIS_BITS-1:0] group_view;
+  logic [SlotCountBits-1:0]                                beats_view       [    ViewEntries];
+  logic [LaneCountBits-1:0]                                lanes_view       [    ViewEntries];
+  logic [  ViewEntries-1:0]                                frame_start_view;
+  logic [  ViewEntries-1:0]                                has_last_view;
+  logic [  ViewEntries-1:0]                                complete_view;
+
   logic [    EntryBits-1:0]                                read_pointer_q;
   logic [     UsedBits-1:0]                                used_q;
   logic [              1:0]                                component_q;
@@ -204,8 +213,8 @@ module fbd_unpacker
 
   // entry bookkeeping
   assign consume = scalar_stream_in_pop_e && (component_q == 2'(components - 3'd1));
-  assign discard = scalar_stream_in_wff_wait && complete_q[read_pointer_q] &&
-      !frame_start_q[read_pointer_q];
+  assign discard = scalar_stream_in_wff_wait && complete_view[read_pointer_q] &&
+      !frame_start_view[read_pointer_q];
   assign release_entry = consume || discard;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -308,13 +317,26 @@ module fbd_unpacker
   end
 
   // oldest group to the pop port
+  // The read pointer wraps after entry 2. The spare view entry repeats that entry, so that no read of the
+  // pointer can pass the end of an array.
+  for (genvar entry = 0; entry < ViewEntries; entry++) begin : g_read_view
+    localparam int unsigned Source = (entry < Entries) ? entry : Entries - 1;
+
+    assign group_view[entry] = group_data[Source];
+    assign beats_view[entry] = beats_q[Source];
+    assign lanes_view[entry] = lanes_q[Source];
+    assign frame_start_view[entry] = frame_start_q[Source];
+    assign has_last_view[entry] = has_last_q[Source];
+    assign complete_view[entry] = complete_q[Source];
+  end
+
   always_comb begin
     for (int slot = 0; slot < GroupSlots; slot++) begin
-      slot_valid[slot] = SlotCountBits'(slot) < beats_q[read_pointer_q];
+      slot_valid[slot] = SlotCountBits'(slot) < beats_view[read_pointer_q];
     end
     for (int index = 0; index < GroupContainers; index++) begin
       container[index] = slot_valid[index/AXIS_LANES] ?
-          group_data[read_pointer_q][index/AXIS_LANES][LANE_BITS*(index%AXIS_LANES)+:LANE_BITS] : '0;
+          group_view[read_pointer_q][index/AXIS_LANES][LANE_BITS*(index%AXIS_LANES)+:LANE_BITS] : '0;
     end
   end
 
@@ -340,19 +362,19 @@ module fbd_unpacker
         default: lane_value[lane] = container[lane];
       endcase
       stream_in_scalar_pop_data[lane*LANE_BITS+:LANE_BITS] =
-          (LaneCountBits'(lane) < lanes_q[read_pointer_q]) ? lane_value[lane] : '0;
+          (LaneCountBits'(lane) < lanes_view[read_pointer_q]) ? lane_value[lane] : '0;
     end
   end
 
-  assign stream_in_scalar_pop_ready = complete_q[read_pointer_q];
-  assign stream_in_scalar_pop_frame_start = frame_start_q[read_pointer_q];
+  assign stream_in_scalar_pop_ready = complete_view[read_pointer_q];
+  assign stream_in_scalar_pop_frame_start = frame_start_view[read_pointer_q];
 
   // wff looks at the oldest entry, or at the fifo head when no entry is held
-  assign stream_in_scalar_wff_ready = (used_q != '0) ? frame_start_q[read_pointer_q] :
+  assign stream_in_scalar_wff_ready = (used_q != '0) ? frame_start_view[read_pointer_q] :
       (!line_active_q && fifo_unpacker_beat_valid && fifo_unpacker_head_user);
 
   assign unpacker_held_release = release_entry;
-  assign unpacker_held_release_beats = beats_q[read_pointer_q];
-  assign unpacker_held_release_last = has_last_q[read_pointer_q];
+  assign unpacker_held_release_beats = beats_view[read_pointer_q];
+  assign unpacker_held_release_last = has_last_view[read_pointer_q];
 
 endmodule
