@@ -490,9 +490,10 @@ core soft reset (``CTRL.CORE_RESET`` held at 1) resets the sequencer, the three 
 FIFOs and the stream units' line state, but not the control registers, the host interface or the output
 register. While it is held, ``s_axis_tready`` is low, the core is halted and a run command is ignored. When it is
 released, ``STATUS.CORE_RESET`` stays 1 and a run command is ignored until the data memory holds no request and
-no table entry of the load-store port, so that the first access after the reset meets its bound. The core leaves
-its reset two cycles after the later of the cycle in which ``bvalid`` of the clearing write rises and the cycle
-after the data memory reports the load-store port idle, and it accepts a run command in the next cycle.
+no table entry of the load-store port, so that the first access after the reset meets its bound. The core enters
+its reset in the cycle after the one in which ``bvalid`` of the setting write rises. It leaves its reset three
+cycles after the later of the cycle in which ``bvalid`` of the clearing write rises and the cycle after the data
+memory reports the load-store port idle, and it accepts a run command in the next cycle.
 
 The DMA soft reset (``CTRL.DMA_RESET`` held at 1) starts a drain run by counters that only ``rst_n`` resets. No new
 AR or AW is issued, ``rready`` and ``bready`` stay high and the data is discarded, every AR, AW and W already

@@ -82,7 +82,7 @@ module fbd_top
 
   logic system_rst_n;
   logic core_rst_n;
-  logic core_reset_request_n;
+  logic core_reset_request_n_q;
   logic core_dmem_idle_q;
 
   // host to core
@@ -224,20 +224,20 @@ module fbd_top
   );
 
   // The core leaves its soft reset only once the data memory holds nothing of it.
-  // The idle flag is registered so that the synchronizer input is driven by flops only.
+  // The request is registered so that the synchronizer's reset pin sees a flop and no gate.
   always_ff @(posedge clk or negedge system_rst_n) begin
     if (!system_rst_n) begin
       core_dmem_idle_q <= 1'b1;
     end else begin
+      core_reset_request_n_q <= 1'b0;
       core_dmem_idle_q <= dmem_host_core_idle;
     end
+      core_reset_request_n_q <= !host_core_reset && (core_rst_n || core_dmem_idle_q);
   end
-
-  assign core_reset_request_n = system_rst_n & ~host_core_reset & (core_rst_n | core_dmem_idle_q);
 
   fbd_reset_sync u_core_reset_sync (
       .clk      (clk),
-      .rst_n_in (core_reset_request_n),
+      .rst_n_in (core_reset_request_n_q),
       .rst_n_out(core_rst_n)
   );
 
