@@ -22,6 +22,10 @@ Ports
      - in
      - 1
      - asynchronous reset, active low, released through the reset synchronizer
+   * - ``test_mode``
+     - in
+     - 1
+     - opens every clock gate, held low in functional mode (see `Test mode`_)
    * - ``s_axis_tvalid``, ``s_axis_tready``
      - in, out
      - 1
@@ -503,3 +507,10 @@ data memory or the shadow bank, and one already offered to the host is still tak
 while the bit is set and until the drain has finished, and ``START`` is ignored over the same time. The transfer in
 progress ends with neither ``DONE`` nor ``ERROR`` set and without an interrupt, and ``BUSY`` falls when the drain has
 finished. The channel registers and the host keep their state.
+
+Test mode
+---------
+
+``test_mode`` must be held low in functional mode. While it is high, every clock gate of the block is open, so
+every gated clock runs in every cycle. Each gated register keeps its own load enable, so the block computes
+exactly what it computes with ``test_mode`` low, cycle for cycle. The input is timed as the other inputs are.

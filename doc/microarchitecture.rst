@@ -620,8 +620,8 @@ is the group's flop enable. The flops keep that enable in their own logic as wel
 and never changes a value. Valid bits, sequencer state, counters and groups of a few bits stay on ``clk``. While the
 core waits in ``wfl`` or ``wff``, or is halted, no slot issues, so every gate of the three slots, the vector
 register file and the window is closed. The input ring and the data-memory ports are clocked only for the beats and
-requests that arrive. ``test_enable`` is
-tied low, because the block has no scan. Gate instances are named ``u_clock_gate_<group>``.
+requests that arrive. The ``test_enable`` pin of every gate is driven by the top-level input ``test_mode``, which
+every module on the way passes down. The block has no scan. Gate instances are named ``u_clock_gate_<group>``.
 
 .. list-table::
    :header-rows: 1

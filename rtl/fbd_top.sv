@@ -8,6 +8,7 @@ module fbd_top
 ) (
     input logic clk,
     input logic rst_n,
+    input logic test_mode,
 
     // input stream
     input  logic                 s_axis_tvalid,
@@ -228,11 +229,11 @@ module fbd_top
   always_ff @(posedge clk or negedge system_rst_n) begin
     if (!system_rst_n) begin
       core_dmem_idle_q <= 1'b1;
-    end else begin
       core_reset_request_n_q <= 1'b0;
+    end else begin
       core_dmem_idle_q <= dmem_host_core_idle;
-    end
       core_reset_request_n_q <= !host_core_reset && (core_rst_n || core_dmem_idle_q);
+    end
   end
 
   fbd_reset_sync u_core_reset_sync (
@@ -350,6 +351,7 @@ module fbd_top
   ) u_core (
       .clk                             (clk),
       .rst_n                           (core_rst_n),
+      .test_mode                       (test_mode),
       .system_rst_n                    (system_rst_n),
       .host_scalar_run                 (host_scalar_run),
       .host_scalar_halt                (host_scalar_halt),
@@ -438,6 +440,7 @@ module fbd_top
   ) u_dmem (
       .clk                  (clk),
       .rst_n                (system_rst_n),
+      .test_mode            (test_mode),
       .scalar_dmem_req_valid(scalar_dmem_req_valid),
       .scalar_dmem_req      (scalar_dmem_req),
       .dmem_scalar_req_ready(dmem_scalar_req_ready),
@@ -520,6 +523,7 @@ module fbd_top
   ) u_stream_in (
       .clk                             (clk),
       .rst_n                           (core_rst_n),
+      .test_mode                       (test_mode),
       .s_axis_tvalid                   (s_axis_tvalid),
       .s_axis_tready                   (s_axis_tready),
       .s_axis_tdata                    (s_axis_tdata),

@@ -390,6 +390,7 @@ Bench::Bench(const std::string &test, uint64_t seed, int argc, char **argv)
   // ones, so every asynchronous reset behind them sees a falling edge, whatever the random start state.
   context_->assertOn(false);
   top_->rst_n = 1;
+  top_->test_mode = 0;
   for (int step = 0; step < 8; ++step) {
     top_->clk = step % 2;
     context_->timeInc(1);
@@ -431,6 +432,7 @@ void Bench::tick(uint64_t count) {
   for (uint64_t step = 0; step < count; ++step) {
     if (on_tick) on_tick();
     top_->rst_n = rst_n_;
+    top_->test_mode = test_mode_;
     host.drive();
     source.drive();
     sink.drive();

@@ -272,6 +272,7 @@ class Bench {
   void tick_until(const std::function<bool()> &done, uint64_t limit, const char *what);
   void set_rst_n(bool value) { rst_n_ = value; }
   bool in_reset() const { return !rst_n_; }
+  void set_test_mode(bool value) { test_mode_ = value; }
   void power_on_reset(int cycles = 5);
   void set_watchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }
   // called at the start of every cycle, for background traffic
@@ -305,6 +306,7 @@ class Bench {
   uint64_t cycle_ = 0;
   uint64_t watchdog_ = 0;
   bool rst_n_ = false;
+  bool test_mode_ = false;
   int failures_ = 0;
 };
 

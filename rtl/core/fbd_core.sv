@@ -10,6 +10,7 @@ module fbd_core
 ) (
     input logic clk,
     input logic rst_n,
+    input logic test_mode,
     input logic system_rst_n,
 
     // host
@@ -175,6 +176,7 @@ module fbd_core
   ) u_scalar (
       .clk                             (clk),
       .rst_n                           (rst_n),
+      .test_mode                       (test_mode),
       .host_scalar_run                 (host_scalar_run),
       .host_scalar_halt                (host_scalar_halt),
       .host_scalar_start_pc            (host_scalar_start_pc),
@@ -263,6 +265,7 @@ module fbd_core
   ) u_vector (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .test_mode                (test_mode),
       .scalar_core_stall        (scalar_core_stall),
       .scalar_vector_issue_e    (scalar_vector_issue_e),
       .scalar_vector_instr_e    (scalar_vector_instr_e),
@@ -291,6 +294,7 @@ module fbd_core
   ) u_pixel (
       .clk                           (clk),
       .rst_n                         (rst_n),
+      .test_mode                     (test_mode),
       .system_rst_n                  (system_rst_n),
       .scalar_core_stall             (scalar_core_stall),
       .scalar_pixel_issue_e          (scalar_pixel_issue_e),
@@ -328,6 +332,7 @@ module fbd_core
   ) u_window (
       .clk                     (clk),
       .rst_n                   (rst_n),
+      .test_mode               (test_mode),
       .scalar_core_stall       (scalar_core_stall),
       .scalar_window_adv_e     (scalar_window_adv_e),
       .scalar_window_adv_mode_e(scalar_window_adv_mode_e),

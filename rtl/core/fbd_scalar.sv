@@ -7,6 +7,7 @@ module fbd_scalar
 ) (
     input logic clk,
     input logic rst_n,
+    input logic test_mode,
 
     input  logic                   host_scalar_run,
     input  logic                   host_scalar_halt,
@@ -129,6 +130,7 @@ module fbd_scalar
 
   fbd_scalar_regfile u_regfile (
       .clk          (clk),
+      .test_mode    (test_mode),
       .write_a      (srf_write_a),
       .write_index_a(srf_index_a),
       .write_data_a (srf_data_a),

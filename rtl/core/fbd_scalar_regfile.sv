@@ -2,6 +2,7 @@ module fbd_scalar_regfile
   import fbd_pkg::*;
 (
     input logic clk,
+    input logic test_mode,
 
     input logic                       write_a,
     input logic [SREG_INDEX_BITS-1:0] write_index_a,
@@ -38,7 +39,7 @@ module fbd_scalar_regfile
     fbd_clock_gate u_clock_gate_register (
         .clk        (clk),
         .enable     (register_write),
-        .test_enable(1'b0),
+        .test_enable(test_mode),
         .gated_clk  (register_clk)
     );
 

@@ -6,6 +6,7 @@ module fbd_vector
 ) (
     input logic clk,
     input logic rst_n,
+    input logic test_mode,
 
     input logic scalar_core_stall,
 
@@ -178,6 +179,7 @@ module fbd_vector
       .WRITE_PORTS(WRITE_PORTS)
   ) u_vrf (
       .clk(clk),
+      .test_mode(test_mode),
       .read_address(vrf_read_address),
       .read_data(vrf_read_data),
       .write_enable(vrf_write_enable),
@@ -324,28 +326,28 @@ module fbd_vector
   fbd_clock_gate u_clock_gate_operand_outer (
       .clk(clk),
       .enable(operand_load_e[TERM_OUTER_LO]),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk(operand_outer_clk)
   );
 
   fbd_clock_gate u_clock_gate_operand_va (
       .clk(clk),
       .enable(operand_load_e[TERM_VA]),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk(operand_va_clk)
   );
 
   fbd_clock_gate u_clock_gate_operand_vb (
       .clk(clk),
       .enable(operand_load_e[TERM_VB]),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk(operand_vb_clk)
   );
 
   fbd_clock_gate u_clock_gate_operand_vc (
       .clk(clk),
       .enable(operand_load_e[TERM_VC]),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk(operand_vc_clk)
   );
 
@@ -371,7 +373,7 @@ module fbd_vector
   fbd_clock_gate u_clock_gate_dot_1 (
       .clk(clk),
       .enable(dot_issue_e),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk(dot_1_clk)
   );
 
@@ -385,7 +387,7 @@ module fbd_vector
   fbd_clock_gate u_clock_gate_alu_1 (
       .clk(clk),
       .enable(alu_issue_e),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk(alu_1_clk)
   );
 
@@ -467,7 +469,7 @@ module fbd_vector
   fbd_clock_gate u_clock_gate_product_2 (
       .clk(clk),
       .enable(load_2),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk(product_2_clk)
   );
 
@@ -496,7 +498,7 @@ module fbd_vector
   fbd_clock_gate u_clock_gate_sum_3 (
       .clk(clk),
       .enable(load_3),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk(sum_3_clk)
   );
 
@@ -520,7 +522,7 @@ module fbd_vector
     fbd_clock_gate u_clock_gate_accumulator (
         .clk(clk),
         .enable(accumulator_load_3[a]),
-        .test_enable(1'b0),
+        .test_enable(test_mode),
         .gated_clk(value_clk)
     );
 
@@ -550,7 +552,7 @@ module fbd_vector
   fbd_clock_gate u_clock_gate_total_4 (
       .clk(clk),
       .enable(load_4),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk(total_4_clk)
   );
 

@@ -6,6 +6,7 @@ module fbd_vrf
     parameter int unsigned WRITE_PORTS = 3
 ) (
     input logic clk,
+    input logic test_mode,
 
     input  logic [READ_PORTS-1:0][VREG_INDEX_BITS-1:0] read_address,
     output logic [READ_PORTS-1:0][LANES*LANE_BITS-1:0] read_data,
@@ -47,7 +48,7 @@ module fbd_vrf
     fbd_clock_gate u_clock_gate_register (
         .clk        (clk),
         .enable     (register_write),
-        .test_enable(1'b0),
+        .test_enable(test_mode),
         .gated_clk  (register_clk)
     );
 

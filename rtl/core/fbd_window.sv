@@ -7,6 +7,7 @@ module fbd_window
 ) (
     input  logic                                                  clk,
     input  logic                                                  rst_n,
+    input  logic                                                  test_mode,
     input  logic                                                  scalar_core_stall,
     input  logic                                                  scalar_window_adv_e,
     input  adv_mode_e                                             scalar_window_adv_mode_e,
@@ -279,7 +280,7 @@ module fbd_window
     fbd_clock_gate u_clock_gate_hold (
         .clk        (clk),
         .enable     (hold_load[entry]),
-        .test_enable(1'b0),
+        .test_enable(test_mode),
         .gated_clk  (entry_clk)
     );
 
@@ -312,7 +313,7 @@ module fbd_window
   fbd_clock_gate u_clock_gate_incoming (
       .clk        (clk),
       .enable     (incoming_load),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk  (incoming_clk)
   );
 
@@ -356,6 +357,7 @@ module fbd_window
         .HALO (Halo)
     ) u_row (
         .clk        (clk),
+        .test_mode  (test_mode),
         .shift      (window_shift),
         .end_of_pass(advance_q.end_of_pass),
         .left_border(advance_q.left_border),

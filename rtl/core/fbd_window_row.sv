@@ -5,6 +5,7 @@ module fbd_window_row
     parameter int HALO  = 2
 ) (
     input  logic                                clk,
+    input  logic                                test_mode,
     input  logic                                shift,
     input  logic                                end_of_pass,
     input  logic                                left_border,
@@ -59,7 +60,7 @@ module fbd_window_row
   fbd_clock_gate u_clock_gate_cells (
       .clk        (clk),
       .enable     (shift),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk  (cells_clk)
   );
 

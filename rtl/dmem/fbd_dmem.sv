@@ -6,6 +6,7 @@ module fbd_dmem
 ) (
     input logic clk,
     input logic rst_n,
+    input logic test_mode,
 
     input  logic     scalar_dmem_req_valid,
     input  mem_req_t scalar_dmem_req,
@@ -78,6 +79,7 @@ module fbd_dmem
   ) u_scalar_port (
       .clk                       (clk),
       .rst_n                     (rst_n),
+      .test_mode                 (test_mode),
       .requester_reset           (host_dmem_core_reset),
       .req_valid                 (scalar_dmem_req_valid),
       .req                       (scalar_dmem_req),
@@ -103,6 +105,7 @@ module fbd_dmem
   ) u_dma_port (
       .clk                       (clk),
       .rst_n                     (rst_n),
+      .test_mode                 (test_mode),
       .requester_reset           (host_dmem_dma_reset),
       .req_valid                 (dma_dmem_req_valid),
       .req                       (dma_dmem_req),
@@ -128,6 +131,7 @@ module fbd_dmem
   ) u_host_port (
       .clk                       (clk),
       .rst_n                     (rst_n),
+      .test_mode                 (test_mode),
       .requester_reset           (1'b0),
       .req_valid                 (host_dmem_req_valid),
       .req                       (host_dmem_req),

@@ -8,6 +8,7 @@ module fbd_dmem_port
 ) (
     input logic clk,
     input logic rst_n,
+    input logic test_mode,
 
     input logic requester_reset,
 
@@ -119,7 +120,7 @@ module fbd_dmem_port
   fbd_clock_gate u_clock_gate_request (
       .clk        (clk),
       .enable     (transfer),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk  (request_clk)
   );
 
@@ -150,7 +151,7 @@ module fbd_dmem_port
   fbd_clock_gate u_clock_gate_data (
       .clk        (clk),
       .enable     (data_load),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk  (data_clk)
   );
 
@@ -165,7 +166,7 @@ module fbd_dmem_port
   fbd_clock_gate u_clock_gate_old (
       .clk        (clk),
       .enable     (modify),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk  (old_clk)
   );
 

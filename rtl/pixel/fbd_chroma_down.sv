@@ -6,6 +6,7 @@ module fbd_chroma_down
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
+    input  logic                               test_mode,
     input  logic                               scalar_core_stall,
     input  logic                               pixel_down_issue_e,
     input  logic                               pixel_down_line_start_e,
@@ -99,7 +100,7 @@ module fbd_chroma_down
   fbd_clock_gate u_clock_gate_issue (
       .clk        (clk),
       .enable     (issue),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk  (issue_clk)
   );
 
@@ -170,7 +171,7 @@ module fbd_chroma_down
   fbd_clock_gate u_clock_gate_product (
       .clk        (clk),
       .enable     (multiply),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk  (product_clk)
   );
 

@@ -6,6 +6,7 @@ module fbd_chroma_up
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
+    input  logic                             test_mode,
     input  logic                             scalar_core_stall,
     input  logic                             pixel_up_issue_e,
     input  logic                             pixel_up_line_start_e,
@@ -107,7 +108,7 @@ module fbd_chroma_up
     fbd_clock_gate u_clock_gate_filter (
         .clk        (clk),
         .enable     (component_issue),
-        .test_enable(1'b0),
+        .test_enable(test_mode),
         .gated_clk  (filter_clk)
     );
 
@@ -133,7 +134,7 @@ module fbd_chroma_up
   fbd_clock_gate u_clock_gate_issue (
       .clk        (clk),
       .enable     (issue),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk  (issue_clk)
   );
 
@@ -182,7 +183,7 @@ module fbd_chroma_up
   fbd_clock_gate u_clock_gate_product (
       .clk        (clk),
       .enable     (multiply),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk  (product_clk)
   );
 

@@ -6,6 +6,7 @@ module fbd_gamma
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
+    input  logic                                             test_mode,
     input  logic                                             scalar_core_stall,
     input  logic                                             pixel_gamma_issue_e,
     input  logic [GAMMA_TABLE_BITS-1:0]                      pixel_gamma_table_e,
@@ -95,7 +96,7 @@ module fbd_gamma
   fbd_clock_gate u_clock_gate_issue (
       .clk        (clk),
       .enable     (gamma_issue),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk  (issue_clk)
   );
 
@@ -190,14 +191,14 @@ module fbd_gamma
       fbd_clock_gate u_clock_gate_hold_point (
           .clk        (clk),
           .enable     (point_enable[entry][half]),
-          .test_enable(1'b0),
+          .test_enable(test_mode),
           .gated_clk  (point_clk[entry][half])
       );
 
       fbd_clock_gate u_clock_gate_hold_row (
           .clk        (clk),
           .enable     (row_enable[entry][half]),
-          .test_enable(1'b0),
+          .test_enable(test_mode),
           .gated_clk  (row_clk[entry][half])
       );
 
@@ -289,7 +290,7 @@ module fbd_gamma
   fbd_clock_gate u_clock_gate_product (
       .clk        (clk),
       .enable     (multiply),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk  (product_clk)
   );
 
@@ -328,7 +329,7 @@ module fbd_gamma
   fbd_clock_gate u_clock_gate_result (
       .clk        (clk),
       .enable     (add),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk  (result_clk)
   );
 

@@ -6,6 +6,7 @@ module fbd_pixel
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
+    input  logic                                    test_mode,
     input  logic                                    system_rst_n,
     input  logic                                    scalar_core_stall,
     input  logic                                    scalar_pixel_issue_e,
@@ -119,6 +120,7 @@ module fbd_pixel
   ) u_gamma (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .test_mode                (test_mode),
       .scalar_core_stall        (scalar_core_stall),
       .pixel_gamma_issue_e      (gamma_issue),
       .pixel_gamma_table_e      (scalar_pixel_instr_e.table_index),
@@ -143,6 +145,7 @@ module fbd_pixel
   ) u_chroma_down (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .test_mode              (test_mode),
       .scalar_core_stall      (scalar_core_stall),
       .pixel_down_issue_e     (down_issue),
       .pixel_down_line_start_e(scalar_pixel_instr_e.line_start),
@@ -161,6 +164,7 @@ module fbd_pixel
   ) u_chroma_up (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .test_mode            (test_mode),
       .scalar_core_stall    (scalar_core_stall),
       .pixel_up_issue_e     (up_issue),
       .pixel_up_line_start_e(scalar_pixel_instr_e.line_start),
@@ -205,7 +209,7 @@ module fbd_pixel
   fbd_clock_gate u_clock_gate_pack (
       .clk        (clk),
       .enable     (pack_issue),
-      .test_enable(1'b0),
+      .test_enable(test_mode),
       .gated_clk  (pack_clk)
   );
 

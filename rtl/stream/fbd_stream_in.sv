@@ -5,6 +5,7 @@ module fbd_stream_in
 ) (
     input logic clk,
     input logic rst_n,
+    input logic test_mode,
 
     input  logic                 s_axis_tvalid,
     output logic                 s_axis_tready,
@@ -178,6 +179,7 @@ module fbd_stream_in
   ) u_unpacker (
       .clk                             (clk),
       .rst_n                           (rst_n),
+      .test_mode                       (test_mode),
       .components                      (components),
       .line_width                      (host_stream_in_line_width),
       .fifo_unpacker_beat_valid        (fifo_count != '0),

@@ -7,6 +7,7 @@ module fbd_unpacker
 ) (
     input logic clk,
     input logic rst_n,
+    input logic test_mode,
 
     input logic [ 2:0] components,
     input logic [13:0] line_width,
@@ -32,8 +33,8 @@ module fbd_unpacker
   // one entry assembles while two complete groups wait for pops
   localparam int unsigned Entries = 3;
   localparam int unsigned EntryBits = 2;
-  localparam int unsigned SlotBits = $clog2(GroupSlots);
   localparam int unsigned ViewEntries = 2 ** EntryBits;
+  localparam int unsigned SlotBits = $clog2(GroupSlots);
   localparam int unsigned GroupContainers = LANES * COMPONENTS_MAX;
   localparam int unsigned ContainerBits = $clog2(GroupContainers + 1);
   localparam int unsigned LaneCountBits = $clog2(LANES + 1);
@@ -50,7 +51,6 @@ module fbd_unpacker
   logic [      Entries-1:0]                                has_last_q;
   logic [      Entries-1:0]                                complete_q;
 
-  logic [    EntryBits-1:0]                                write_pointer_q;
   // read views, a power of two deep
   logic [  ViewEntries-1:0][GroupSlots-1:0][AXIS_BITS-1:0] group_view;
   logic [SlotCountBits-1:0]                                beats_view       [    ViewEntries];
@@ -59,6 +59,7 @@ module fbd_unpacker
   logic [  ViewEntries-1:0]                                has_last_view;
   logic [  ViewEntries-1:0]                                complete_view;
 
+  logic [    EntryBits-1:0]                                write_pointer_q;
   logic [    EntryBits-1:0]                                read_pointer_q;
   logic [     UsedBits-1:0]                                used_q;
   logic [              1:0]                                component_q;
@@ -285,7 +286,7 @@ module fbd_unpacker
       fbd_clock_gate u_clock_gate_group_ring (
           .clk        (clk),
           .enable     (beat_capture[entry][slot]),
-          .test_enable(1'b0),
+          .test_enable(test_mode),
           .gated_clk  (beat_clk[entry][slot])
       );
 
@@ -316,7 +317,6 @@ module fbd_unpacker
     end
   end
 
-  // oldest group to the pop port
   // The read pointer wraps after entry 2. The spare view entry repeats that entry, so that no read of the
   // pointer can pass the end of an array.
   for (genvar entry = 0; entry < ViewEntries; entry++) begin : g_read_view
@@ -330,6 +330,7 @@ module fbd_unpacker
     assign complete_view[entry] = complete_q[Source];
   end
 
+  // oldest group to the pop port
   always_comb begin
     for (int slot = 0; slot < GroupSlots; slot++) begin
       slot_valid[slot] = SlotCountBits'(slot) < beats_view[read_pointer_q];

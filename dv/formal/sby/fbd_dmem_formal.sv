@@ -77,6 +77,7 @@ module fbd_dmem_formal
   ) u_dmem (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .test_mode            (1'b0),
       .scalar_dmem_req_valid(scalar_valid),
       .scalar_dmem_req      (scalar_req),
       .dmem_scalar_req_ready(scalar_ready),

@@ -118,6 +118,7 @@ class Bench {
     dma_reset = false;
     clear_inputs();
     top_->TB_RESET = 0;
+    top_->test_mode = 0;
     for (int i = 0; i < cycles; i++) {
       top_->clk = 0;
       top_->eval();

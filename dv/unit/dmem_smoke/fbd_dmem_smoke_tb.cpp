@@ -295,6 +295,7 @@ class Bench {
 
   void hard_reset() {
     top_->rst_n = 0;
+    top_->test_mode = 0;
     top_->clk = 0;
     valid.fill(false);
     core_reset = false;

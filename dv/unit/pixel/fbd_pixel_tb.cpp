@@ -173,6 +173,7 @@ class Bench {
   void system_reset() {
     top_->rst_n = 0;
     top_->system_rst_n = 0;
+    top_->test_mode = 0;
     idle_inputs();
     top_->clk = 0;
     top_->eval();

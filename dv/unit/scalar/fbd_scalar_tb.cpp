@@ -192,6 +192,7 @@ Result run(Config config) {
   // reset
   top->clk = 0;
   top->rst_n = 0;
+  top->test_mode = 0;
   top->eval();
   top->clk = 1;
   top->eval();

@@ -214,6 +214,7 @@ class Bench {
     // start high so the reset sees a falling edge
     top_->clk = 0;
     top_->rst_n = 1;
+    top_->test_mode = 0;
     idle();
     top_->eval();
     top_->rst_n = 0;

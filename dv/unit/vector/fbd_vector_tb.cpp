@@ -472,6 +472,7 @@ void Bench::drive_coef() {
 
 void Bench::apply_inputs(const Drive& drive) {
   top_->rst_n = drive.reset ? 0 : 1;
+  top_->test_mode = 0;
   top_->scalar_core_stall = drive.stall;
   top_->scalar_vector_issue_e = drive.issue;
   top_->scalar_vector_instr_e = drive.instr.pack();

@@ -130,6 +130,7 @@ class Bench {
       : context_(context), top_(std::make_unique<Vfbd_window>(context)) {
     top_->clk = 0;
     top_->rst_n = 1;
+    top_->test_mode = 0;
     top_->host_window_line_width = kMaxLine;
     top_->eval();
   }
