@@ -163,6 +163,11 @@ The status column says what the current test suite does.
    * - a gated register group never changes with its enable low, and takes its value with it high
      - every unit with clock gates
      - checker assertions per gate, in every unit and top-level test
+   * - every gated clock pulses in exactly the cycles in which its flops load (``test_mode`` low), and in every
+       cycle with ``test_mode`` high
+     - every unit with clock gates, top-level tests
+     - checker assertions on all 144 gates of the default build, in every unit and top-level test;
+       ``refline_test_mode`` runs with ``test_mode`` high
 
 Runs
 ----

@@ -11,6 +11,7 @@ module fbd_dmem_checker
 ) (
     input logic clk,
     input logic rst_n,
+    input logic test_mode,
 
     input logic     scalar_dmem_req_valid,
     input mem_req_t scalar_dmem_req,
@@ -201,12 +202,14 @@ module fbd_dmem_checker
     assign pulse[gate] = pulse_q;
 
     assert_gate_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) port_gate_enable[gate] |=> $changed(
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_gate_enable[gate] || test_mode |=> $changed(
         pulse[gate]
     ));
 
     assert_gate_quiet :
-    assert property (@(posedge clk) disable iff (!rst_n) !port_gate_enable[gate] |=> $stable(
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !port_gate_enable[gate] && !test_mode |=> $stable(
         pulse[gate]
     ));
   end
@@ -244,6 +247,7 @@ endmodule
 bind fbd_dmem fbd_dmem_checker u_fbd_dmem_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .test_mode(test_mode),
     .scalar_dmem_req_valid(scalar_dmem_req_valid),
     .scalar_dmem_req(scalar_dmem_req),
     .dmem_scalar_req_ready(dmem_scalar_req_ready),
@@ -267,13 +271,13 @@ bind fbd_dmem fbd_dmem_checker u_fbd_dmem_checker (
     .bank_row_g(bank_row_g),
     .port_gate_enable({
       u_host_port.modify,
-      u_host_port.data_load,
+      u_host_port.transfer || u_host_port.modify,
       u_host_port.transfer,
       u_dma_port.modify,
-      u_dma_port.data_load,
+      u_dma_port.transfer || u_dma_port.modify,
       u_dma_port.transfer,
       u_scalar_port.modify,
-      u_scalar_port.data_load,
+      u_scalar_port.transfer || u_scalar_port.modify,
       u_scalar_port.transfer
     }),
     .port_gate_clk({

@@ -23,6 +23,7 @@ module fbd_pixel_checker
 ) (
     input logic                            clk,
     input logic                            rst_n,
+    input logic                            test_mode,
     input logic                            system_rst_n,
     input logic                            scalar_core_stall,
     input logic                            scalar_pixel_issue_e,
@@ -104,7 +105,7 @@ module fbd_pixel_checker
   // generate-local flop in $changed and $stable.
   logic [Gates-1:0] pulse;
 
-  // clock gates: one gated pulse in every enabled cycle and none otherwise
+  // clock gates: a pulse in every enabled or test-mode cycle and none otherwise
   for (genvar gate = 0; gate < Gates; gate++) begin : g_gate
     logic pulse_q;
 
@@ -117,12 +118,14 @@ module fbd_pixel_checker
     assign pulse[gate] = pulse_q;
 
     assert_gate_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) gate_enable[gate] |=> $changed(
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gate_enable[gate] || test_mode |=> $changed(
         pulse[gate]
     ));
 
     assert_gate_quiet :
-    assert property (@(posedge clk) disable iff (!rst_n) !gate_enable[gate] |=> $stable(
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !gate_enable[gate] && !test_mode |=> $stable(
         pulse[gate]
     ));
   end
@@ -242,6 +245,7 @@ bind fbd_pixel fbd_pixel_checker #(
 ) u_pixel_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .test_mode(test_mode),
     .system_rst_n(system_rst_n),
     .scalar_core_stall(scalar_core_stall),
     .scalar_pixel_issue_e(scalar_pixel_issue_e),

@@ -4,6 +4,7 @@ module fbd_scalar_checker
 (
     input logic clk,
     input logic rst_n,
+    input logic test_mode,
 
     input logic     scalar_core_stall,
     input logic     fetch_scalar_valid_e,
@@ -113,11 +114,46 @@ module fbd_scalar_checker
     ));
   end
 
+  // register file clocks against the write enables, every gate open in test mode
+  logic [SREG_COUNT-1:0] gate_clock;
+  logic [SREG_COUNT-1:0] gate_load;
+
+  for (genvar index = 0; index < SREG_COUNT; index++) begin : g_register_gate
+    assign gate_clock[index] = fbd_scalar.u_regfile.g_register[index].register_clk;
+    assign gate_load[index]  = fbd_scalar.u_regfile.g_register[index].register_write;
+  end
+
+  // The toggles are read through this vector, because the simulator took a wrong sampled value of a
+  // generate-local flop in $changed and $stable.
+  logic [SREG_COUNT-1:0] gate_pulse;
+
+  for (genvar gate = 0; gate < SREG_COUNT; gate++) begin : g_gate
+    logic pulse_q;
+
+    // The toggle has no reset, so that it changes only on a gated pulse.
+    always_ff @(posedge gate_clock[gate]) begin
+      pulse_q <= pulse_q !== 1'b1;
+    end
+
+    assign gate_pulse[gate] = pulse_q;
+
+    assert_gate_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) gate_load[gate] || test_mode |=> $changed(
+        gate_pulse[gate]
+    ));
+
+    assert_gate_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) !gate_load[gate] && !test_mode |=> $stable(
+        gate_pulse[gate]
+    ));
+  end
+
 endmodule
 
 bind fbd_scalar fbd_scalar_checker u_scalar_checker (
     .clk                           (clk),
     .rst_n                         (rst_n),
+    .test_mode                     (test_mode),
     .scalar_core_stall             (scalar_core_stall),
     .fetch_scalar_valid_e          (fetch_scalar_valid_e),
     .scalar_fetch_stop             (scalar_fetch_stop),

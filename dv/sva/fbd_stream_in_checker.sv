@@ -7,6 +7,7 @@ module fbd_stream_in_checker
 ) (
     input logic                       clk,
     input logic                       rst_n,
+    input logic                       test_mode,
     input logic                       s_axis_tvalid,
     input logic                       s_axis_tready,
     input logic [      AXIS_BITS-1:0] s_axis_tdata,
@@ -122,14 +123,19 @@ module fbd_stream_in_checker
     assign pulse[beat] = pulse_q;
 
     assert_ring_gate_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) ring_enable[beat] |=> $changed(
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ring_enable[beat] || test_mode |=> $changed(
         pulse[beat]
     ));
 
     assert_ring_gate_quiet :
-    assert property (@(posedge clk) disable iff (!rst_n) !ring_enable[beat] |=> $stable(
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !ring_enable[beat] && !test_mode |=> $stable(
         pulse[beat]
-    ) && $stable(
+    ));
+
+    assert_ring_beat_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !ring_enable[beat] |=> $stable(
         ring_data[beat]
     ));
   end
@@ -146,6 +152,7 @@ bind fbd_stream_in fbd_stream_in_checker #(
 ) u_fbd_stream_in_checker (
     .clk            (clk),
     .rst_n          (rst_n),
+    .test_mode      (test_mode),
     .s_axis_tvalid  (s_axis_tvalid),
     .s_axis_tready  (s_axis_tready),
     .s_axis_tdata   (s_axis_tdata),

@@ -14,6 +14,7 @@ module fbd_vector_checker
 ) (
     input logic clk,
     input logic rst_n,
+    input logic test_mode,
     input logic scalar_core_stall,
 
     // register file writes
@@ -201,6 +202,77 @@ module fbd_vector_checker
     ));
   end
 
+  // gated clocks against the enables of the flops behind them, every gate open in test mode
+  localparam int unsigned TermOuterLo = 0;
+  localparam int unsigned TermVa = 1;
+  localparam int unsigned TermVb = 2;
+  localparam int unsigned TermVc = 3;
+  localparam int unsigned TermOuterHi = 4;
+  localparam int unsigned StageGates = 9;
+  localparam int unsigned Gates = StageGates + ACC_COUNT + VREG_COUNT;
+
+  logic [Gates-1:0] gate_clock;
+  logic [Gates-1:0] gate_load;
+
+  // the outer pair of operands shares one gate
+  assign gate_clock[StageGates-1:0] = {
+    fbd_vector.total_4_clk,
+    fbd_vector.sum_3_clk,
+    fbd_vector.product_2_clk,
+    fbd_vector.alu_1_clk,
+    fbd_vector.dot_1_clk,
+    fbd_vector.operand_vc_clk,
+    fbd_vector.operand_vb_clk,
+    fbd_vector.operand_va_clk,
+    fbd_vector.operand_outer_clk
+  };
+  assign gate_load[StageGates-1:0] = {
+    load_4,
+    load_3,
+    load_2,
+    alu_issue,
+    dot_issue,
+    operand_load[TermVc],
+    operand_load[TermVb],
+    operand_load[TermVa],
+    operand_load[TermOuterLo] || operand_load[TermOuterHi]
+  };
+
+  for (genvar a = 0; a < ACC_COUNT; a++) begin : gen_accumulator_gate
+    assign gate_clock[StageGates+a] = fbd_vector.gen_accumulator[a].value_clk;
+    assign gate_load[StageGates+a]  = accumulator_load[a];
+  end
+
+  for (genvar index = 0; index < VREG_COUNT; index++) begin : gen_register_gate
+    assign gate_clock[StageGates+ACC_COUNT+index] = fbd_vector.u_vrf.gen_register[index].register_clk;
+    assign gate_load[StageGates+ACC_COUNT+index]  = fbd_vector.u_vrf.gen_register[index].register_write;
+  end
+
+  // The toggles are read through this vector, because the simulator took a wrong sampled value of a
+  // generate-local flop in $changed and $stable.
+  logic [Gates-1:0] gate_pulse;
+
+  for (genvar gate = 0; gate < Gates; gate++) begin : gen_gate
+    logic pulse_q;
+
+    // The toggle has no reset, so that it changes only on a gated pulse.
+    always_ff @(posedge gate_clock[gate]) begin
+      pulse_q <= pulse_q !== 1'b1;
+    end
+
+    assign gate_pulse[gate] = pulse_q;
+
+    assert_gate_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) gate_load[gate] || test_mode |=> $changed(
+        gate_pulse[gate]
+    ));
+
+    assert_gate_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) !gate_load[gate] && !test_mode |=> $stable(
+        gate_pulse[gate]
+    ));
+  end
+
   // a stall freezes the pipeline
   assert_stall_freezes :
   assert property (@(posedge clk) disable iff (!rst_n) scalar_core_stall |=> $stable(
@@ -265,6 +337,7 @@ bind fbd_vector fbd_vector_checker #(
 ) u_vector_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .test_mode(test_mode),
     .scalar_core_stall(scalar_core_stall),
     .lsu_write(scalar_vector_lsu_write),
     .lsu_waddr(scalar_vector_lsu_waddr),

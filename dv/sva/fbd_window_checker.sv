@@ -12,6 +12,7 @@ module fbd_window_checker
 ) (
     input logic                        clk,
     input logic                        rst_n,
+    input logic                        test_mode,
     input logic                        scalar_core_stall,
     input logic                        scalar_window_adv_e,
     input adv_mode_e                   scalar_window_adv_mode_e,
@@ -195,6 +196,50 @@ module fbd_window_checker
     ));
   end
 
+  // gated clocks against the enables of the flops behind them, every gate open in test mode
+  localparam int Gates = HoldEntries + 1 + WIN_ROWS;
+
+  logic [Gates-1:0] gate_clock;
+  logic [Gates-1:0] gate_load;
+
+  for (genvar entry = 0; entry < HoldEntries; entry++) begin : g_hold_gate
+    assign gate_clock[entry] = fbd_window.g_hold_entry[entry].entry_clk;
+    assign gate_load[entry]  = hold_load[entry];
+  end
+
+  assign gate_clock[HoldEntries] = fbd_window.incoming_clk;
+  assign gate_load[HoldEntries]  = incoming_load;
+
+  for (genvar row = 0; row < WIN_ROWS; row++) begin : g_row_gate
+    assign gate_clock[HoldEntries+1+row] = fbd_window.g_row[row].u_row.cells_clk;
+    assign gate_load[HoldEntries+1+row]  = window_shift;
+  end
+
+  // The toggles are read through this vector, because the simulator took a wrong sampled value of a
+  // generate-local flop in $changed and $stable.
+  logic [Gates-1:0] gate_pulse;
+
+  for (genvar gate = 0; gate < Gates; gate++) begin : g_gate
+    logic pulse_q;
+
+    // The toggle has no reset, so that it changes only on a gated pulse.
+    always_ff @(posedge gate_clock[gate]) begin
+      pulse_q <= pulse_q !== 1'b1;
+    end
+
+    assign gate_pulse[gate] = pulse_q;
+
+    assert_gate_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) gate_load[gate] || test_mode |=> $changed(
+        gate_pulse[gate]
+    ));
+
+    assert_gate_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) !gate_load[gate] && !test_mode |=> $stable(
+        gate_pulse[gate]
+    ));
+  end
+
 endmodule
 
 bind fbd_window fbd_window_checker #(
@@ -204,6 +249,7 @@ bind fbd_window fbd_window_checker #(
 ) u_window_checker (
     .clk                     (clk),
     .rst_n                   (rst_n),
+    .test_mode               (test_mode),
     .scalar_core_stall       (scalar_core_stall),
     .scalar_window_adv_e     (scalar_window_adv_e),
     .scalar_window_adv_mode_e(scalar_window_adv_mode_e),

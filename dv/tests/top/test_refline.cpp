@@ -611,5 +611,11 @@ TOP_TEST(refline_max_width) {
 // random DMA traffic beside the host traffic
 TOP_TEST(refline_dma_traffic) { refline(bench, Run{3840, 6, 1, Source::Continuous, true}, "refline_dma_traffic"); }
 
+// test_mode high from power-on, so every gated clock runs in every cycle while the flops keep their enables
+TOP_TEST(refline_test_mode) {
+  bench.set_test_mode(true);
+  refline(bench, Run{5 * bench.config().lanes - 3, 11, 2, Source::Continuous, false}, "refline_test_mode");
+}
+
 }  // namespace top
 }  // namespace fbd
