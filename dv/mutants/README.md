@@ -5,6 +5,8 @@ repository, never in the design, to measure whether the unit tests notice it. Th
 `shuf` across the fetch, scalar, vector, window, stream and host units, 15 in control logic and 15 in the datapath.
 Rows 32 to 41 were drawn later from the pixel slot and the data memory, five per unit, with five control and five
 datapath rows in all, and rows 42 to 46 from the DMA engine, three in control logic and two in the datapath.
+Row 47 was written by hand rather than drawn. It ties the enable of one clock gate of the vector slot high, a fault
+that changes no register value and that only the gate checks of the bound checkers can see.
 
 ## Table
 
