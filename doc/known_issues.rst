@@ -82,12 +82,15 @@ Weaknesses
    * - Elaboration warnings
      - The synthesis tool's elaboration treats the clock-gate wrapper as a black box, so it reports every gated
        group as clocked by a net that reads registers of the same edge (SV-258). The wrapper latches its enable
-       while ``clk`` is low, and the gated groups take pre-edge values in both simulators. It also warns that
-       reads of three-entry arrays in the loop stack and the input unpacker can pass the end of the array;
-       the bound checkers assert that those indices stay below 3.
+       while ``clk`` is low, and the gated groups take pre-edge values in both simulators. In the 16-lane and
+       seven-row builds it also warns that three reads in ``fbd_window.sv`` can pass the end of an array
+       (``incoming_q`` at 16 lanes, ``hold_q`` and ``hold_word`` at seven rows). At 16 lanes the part
+       select is constant 0. At seven rows the buffer index wraps at 5, but no bound checker asserts that.
    * - Clock gates that open too often
-     - Every gated flop keeps its own enable, so a gate stuck open, or open in extra cycles, changes no value and
-       no test can see it. Only the power figure would show it.
+     - Every gated flop keeps its own enable, so a gate stuck open, or open in extra cycles, changes no value.
+       The bound checkers compare each gated clock with the load enable of its flops while ``test_mode`` is low,
+       so such a gate fails the unit and top-level tests of its unit. The check runs on the RTL only, and in
+       the synthesized netlist nothing checks the gates.
    * - Window line width
      - A change of ``LINE_WIDTH`` in the middle of a pass, and widths outside ``LANES`` to ``MAX_LINE``, are not
        tested. A pass with a line width of 0 is the one RTL line that ``make coverage`` does not reach.
@@ -114,11 +117,23 @@ Weaknesses
      - Verilator counts procedural statements and conditional operators, so continuous assignments are not
        measured. Case items whose body is a ``return`` are never counted by Verilator 5.052 and are excluded
        with that reason.
-   * - Synthesis warnings not examined
-     - The synthesis log of ``make synth`` holds 99 warnings that a clock edge reaches an asynchronous reset or a
-       clock-gate enable through another register (the reset synchronizers, the loop buffer and the fetch unit
-       among them), 7 reads that can pass the end of a three-entry array, and 55 register bits removed as
-       constant. They have not been gone through one by one.
+   * - Constant data-memory port bits
+     - The port module serves all three requesters, and the DMA port issues only aligned 16-byte reads and
+       writes, so synthesis removes its size, the atomic bit of its operation, its word offset and its
+       footprint bits as constants, with some footprint bits of the host and load-store ports
+       (``make synth_netlist``).
+   * - Constant arbiter table entry
+     - The DMA port issues no atomics, so its pending-address table entry in the arbiter is never valid and
+       synthesis removes it as constant.
+   * - Constant DMA address bits
+     - Bursts and the error address are 16-byte aligned, so the low four bits of ``m_axi_araddr``,
+       ``m_axi_awaddr`` and the stored error address are removed as constant.
+   * - Constant host response bits
+     - The host slave answers ``OKAY`` or ``SLVERR`` only, so bit 0 of ``bresp`` and ``rresp`` is removed as
+       constant.
+   * - Constant load-store size bit
+     - The load-store unit issues words and vectors only, so the low size bit of its request is removed as
+       constant.
    * - Power flow size
      - The activity mapping of ``make power`` (``tools/power_activity.py``) is about 400 lines, large for a
        script around standard tools, because it maps RTL register names onto the netlist's flattened names.
