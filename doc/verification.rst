@@ -188,5 +188,14 @@ exclusions in ``dv/coverage/exclusions.txt``. ``make mutants-ci`` first runs eac
 mutant, then every row of the mutant table against its testbench, and fails on a survivor that has neither a
 waiver nor an equivalence proof. CI runs ``make lint elab test coverage mutants-ci``.
 
+Every clock gate is checked by the bound checkers of its unit. While ``test_mode`` is low, a gated clock must
+pulse in exactly the cycles in which the flops behind it load, as given by those flops' own enable expression
+(for the outer operand pair of the vector slot, either of its two load enables), so a gate whose enable is tied
+high or that opens in an extra cycle fails an assertion. While ``test_mode`` is high, every gated clock must pulse
+in every cycle, which ``refline_test_mode`` checks for all 144 gates of the default build. The check was shown
+once on a copy of the RTL by mutant row 47, which ties the enable of the stage 2 product gate of the vector slot
+high. ``python3 dv/mutants/run.py --jobs 2 --ids 47`` reported it killed: the vector testbench failed the gate's
+``assert_gate_quiet`` in each of its builds.
+
 ``make refline`` measures the reference line program. ``make model`` runs the two Murphi models of the arbiter,
 and ``make synth`` and ``make power`` run synthesis, timing and power, all outside CI.

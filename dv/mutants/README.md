@@ -146,3 +146,7 @@ its line was edited.
 | dmem | 5 | 4 | 1 (row 38) | 0 |
 | dma | 5 | 5 | 0 | 0 |
 | all | 44 | 41 | 1 | 2 |
+
+Row 47 was added after that run and was run alone with `python3 dv/mutants/run.py --jobs 2 --ids 47`. The vector
+testbench killed it in every build on the quiet-gate assertion of the product gate, in 1,380 s of wall time on a
+shared machine.
