@@ -22,6 +22,10 @@ Ports
      - in
      - 1
      - asynchronous reset, active low, released through the reset synchronizer
+   * - ``test_mode``
+     - in
+     - 1
+     - opens every clock gate, held low in functional mode (see `Test mode`_)
    * - ``s_axis_tvalid``, ``s_axis_tready``
      - in, out
      - 1
@@ -490,9 +494,10 @@ core soft reset (``CTRL.CORE_RESET`` held at 1) resets the sequencer, the three 
 FIFOs and the stream units' line state, but not the control registers, the host interface or the output
 register. While it is held, ``s_axis_tready`` is low, the core is halted and a run command is ignored. When it is
 released, ``STATUS.CORE_RESET`` stays 1 and a run command is ignored until the data memory holds no request and
-no table entry of the load-store port, so that the first access after the reset meets its bound. The core leaves
-its reset two cycles after the later of the cycle in which ``bvalid`` of the clearing write rises and the cycle
-after the data memory reports the load-store port idle, and it accepts a run command in the next cycle.
+no table entry of the load-store port, so that the first access after the reset meets its bound. The core enters
+its reset in the cycle after the one in which ``bvalid`` of the setting write rises. It leaves its reset three
+cycles after the later of the cycle in which ``bvalid`` of the clearing write rises and the cycle after the data
+memory reports the load-store port idle, and it accepts a run command in the next cycle.
 
 The DMA soft reset (``CTRL.DMA_RESET`` held at 1) starts a drain run by counters that only ``rst_n`` resets. No new
 AR or AW is issued, ``rready`` and ``bready`` stay high and the data is discarded, every AR, AW and W already
@@ -502,3 +507,10 @@ data memory or the shadow bank, and one already offered to the host is still tak
 while the bit is set and until the drain has finished, and ``START`` is ignored over the same time. The transfer in
 progress ends with neither ``DONE`` nor ``ERROR`` set and without an interrupt, and ``BUSY`` falls when the drain has
 finished. The channel registers and the host keep their state.
+
+Test mode
+---------
+
+``test_mode`` must be held low in functional mode. While it is high, every clock gate of the block is open, so
+every gated clock runs in every cycle. Each gated register keeps its own load enable, so the block computes
+exactly what it computes with ``test_mode`` low, cycle for cycle. The input is timed as the other inputs are.

@@ -21,10 +21,11 @@ Resets
 ------
 
 ``fbd_top`` passes ``rst_n`` through ``fbd_reset_sync`` to get ``system_rst_n``. The core reset
-``core_rst_n`` is the output of a second synchronizer whose input is ``system_rst_n`` and not
-``CTRL.CORE_RESET``, held low after ``CTRL.CORE_RESET`` clears until a registered copy of ``dmem_host_core_idle`` is high, so that
-only flops drive the synchronizer's asynchronous input. ``fbd_dmem`` is reset by ``system_rst_n`` and learns of the core and DMA soft resets
-through ``host_dmem_core_reset`` and ``host_dmem_dma_reset``. ``fbd_fetch``, ``fbd_scalar``, ``fbd_vector``, ``fbd_window``, ``fbd_stream_in`` and the
+``core_rst_n`` is the output of a second synchronizer whose input is the request register
+``core_reset_request_n_q``, reset by ``system_rst_n``. The register falls in the cycle after ``CTRL.CORE_RESET`` is
+set, and rises once the bit is clear and a registered copy of ``dmem_host_core_idle`` is high. A flop therefore
+drives the synchronizer's asynchronous input, with no gate between them. ``fbd_dmem`` is reset
+by ``system_rst_n`` and learns of the core and DMA soft resets through ``host_dmem_core_reset`` and ``host_dmem_dma_reset``. ``fbd_fetch``, ``fbd_scalar``, ``fbd_vector``, ``fbd_window``, ``fbd_stream_in`` and the
 FIFO of ``fbd_stream_out`` use ``core_rst_n``. ``fbd_host`` and the output register of ``fbd_stream_out`` use
 ``system_rst_n``.
 
@@ -619,8 +620,8 @@ is the group's flop enable. The flops keep that enable in their own logic as wel
 and never changes a value. Valid bits, sequencer state, counters and groups of a few bits stay on ``clk``. While the
 core waits in ``wfl`` or ``wff``, or is halted, no slot issues, so every gate of the three slots, the vector
 register file and the window is closed. The input ring and the data-memory ports are clocked only for the beats and
-requests that arrive. ``test_enable`` is
-tied low, because the block has no scan. Gate instances are named ``u_clock_gate_<group>``.
+requests that arrive. The ``test_enable`` pin of every gate is driven by the top-level input ``test_mode``, which
+every module on the way passes down. The block has no scan. Gate instances are named ``u_clock_gate_<group>``.
 
 .. list-table::
    :header-rows: 1
