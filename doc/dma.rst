@@ -75,7 +75,7 @@ so a transfer moves ``DMA_LENGTH[20:4]`` beats between beat-aligned addresses.
      - direction 0 while the core is not halted
    * - 3
      - ``RANGE``
-     - the internal side runs past the end of its memory
+     - the internal side runs past the end of its memory, or the system side past 4 GB
 
 Starting a transfer
 -------------------
@@ -92,7 +92,10 @@ The start checks are made in the cycle after ``START``, before any traffic, in t
    ``DMA_ERROR_ADDR`` stays 0.
 2. ``RANGE`` when the beat-aligned internal address (``DMA_DST`` for directions 0 to 2, ``DMA_SRC`` for 3) plus
    16 times the beat count exceeds the size of that memory. ``DMA_ERROR_ADDR`` is the beat-aligned internal
-   address.
+   address. Otherwise ``RANGE`` when the beat-aligned system address (``DMA_SRC`` for directions 0 to 2,
+   ``DMA_DST`` for 3) plus 16 times the beat count exceeds 2^32, and ``DMA_ERROR_ADDR`` is the beat-aligned
+   system address. A range that ends exactly at 2^32 passes, as does one that ends exactly at the end of its
+   internal memory.
 3. A count of zero beats ends the transfer as done, with no traffic.
 
 A transfer that fails a check, or has no beats, ends two cycles after ``START``.
@@ -114,7 +117,7 @@ System memory bursts
 Every AR and AW has ID 0, ``arsize``/``awsize`` 4 (16 bytes) and INCR bursts. A transfer is split into bursts
 in address order, each as long as possible: at most 16 beats, no more than the beats left, and never across a
 4 KB boundary of the system address. A transfer of 40 beats from 0x1000_0fc0 therefore issues bursts of 4, 16,
-16 and 4 beats. The system address wraps at 4 GB.
+16 and 4 beats. A transfer never reaches past the top of the 4 GB space, because the start checks refuse it.
 
 The read side keeps at most four read bursts outstanding. A read burst counts as outstanding from the cycle
 ``arvalid`` rises up to and including the cycle of its last R beat. An AR is offered only when the buffer has room
@@ -223,7 +226,10 @@ is reported.
 Implementation notes
 --------------------
 
-The start checks work on the registered command, so the 29-bit end-address compare has a cycle of its own. The AR
+Both range compares are made on the command as it is copied in the ``START`` cycle, and their results are
+registered with it, so the check cycle only selects between flops. The system compare adds the low 17 bits of the
+beat address to the count and checks that the upper 11 are all ones, because a count below 2^17 beats can pass
+2^32 only from the last 2^17 beats of the space. The AR
 and AW paths compute the next burst length from the low eight bits of the beat address and the beats left, and the
 address and count updates are the only wide adds on them.
 
@@ -268,8 +274,8 @@ failing one must be written, the failing one must not, and each later burst may 
      - the whole instruction memory, data memory and shadow bank, and the whole data memory out, then 700 beats
        each way with random delays
    * - 4 KB crossings
-     - starts at 16, 32, 64, 240 and 256 bytes below a boundary, one of them at the top of the address space,
-       every direction
+     - starts at 16, 32, 64, 240 and 256 bytes below a boundary, every direction, and a start 64 bytes below
+       the top of the address space, which is refused with ``RANGE``
    * - four reads outstanding
      - slow R channel, the maximum outstanding must reach four
    * - read error responses
@@ -281,6 +287,10 @@ failing one must be written, the failing one must not, and each later burst may 
    * - halt and range checks
      - ``HALT`` with the core running, ``RANGE`` one beat past each memory and exact fits, a zero count, ignored
        low bits
+   * - system range checks
+     - in every direction, one beat past 2^32 and an exact fit at 2^32, the largest count (131,071 beats) one
+       beat past and at the top, a start at 0xffff_fff0 with one and two beats, a range failing on both sides
+       (internal address reported), and a zero count at 0xffff_fff0
    * - soft reset in mid-burst
      - reset held 1 and 12 cycles with a read burst half received or a write burst half sent and a data-memory
        request inside, then a transfer started in the first cycle after the drain

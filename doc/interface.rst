@@ -204,6 +204,26 @@ The DMA engine writes the instruction memory through the same port. When a host 
 for the port they take turns, so each waits at most one access of the other. The host's words 0 to 2 are staged
 without the port and never wait.
 
+Shadow write timing
+~~~~~~~~~~~~~~~~~~~
+
+The host and the DMA engine reach the gamma shadow bank through one shadow write register, and the tables take
+a write from it in the cycle after it enters, or later while they wait for a ``gamma`` read after a swap (see
+:doc:`pixel`, section Banks and the swap). A write of the gamma window or of ``GAMMA_ZERO`` whose last address
+or data handshake is in cycle ``h`` enters the register in cycle ``h + 1`` and is taken by the tables in cycle
+``h + 2``, the cycle before ``bvalid`` rises, when it meets no DMA write and no wait.
+
+A DMA transfer in direction 2 sends each beat as four shadow writes, bits [31:0] first. Word ``k`` (0 to 3) of a
+beat whose R handshake on the AXI4 master is in cycle ``r`` is taken by the tables in the first cycle ``T`` that
+is no earlier than ``r + 5 + k``, later than the cycle in which the previous word of the transfer was taken, and
+one in which the tables neither wait for a ``gamma`` read nor take a host write. It enters the register in cycle
+``T - 1``. With no host shadow write and no wait, a beat that arrives after the previous beat's words have all
+been taken has its words taken in cycles ``r + 5`` to ``r + 8``, and the words of beats that arrive faster are
+taken in consecutive cycles.
+
+A write taken by the tables in the issue cycle of a ``pop`` that swaps the banks, or earlier, lands in the bank
+that becomes active. A write taken in any later cycle lands in the new shadow.
+
 Control registers
 -----------------
 
@@ -324,7 +344,8 @@ written, and ``W1S`` bits act once and read as 0. The column Core says whether `
      - RW
      - no
      - ``MAX_LINE``
-     - [13:0] pixels per input line, ``LANES`` to ``MAX_LINE``
+     - [13:0] pixels per input line, 1 to ``MAX_LINE`` (0 acts as 1, values above ``MAX_LINE`` as ``MAX_LINE``),
+       sampled once per line by each unit as given in the reference manual, section Stream access
    * - 0x048
      - ``WFL_THRESHOLD``
      - RW
@@ -441,7 +462,9 @@ the start in the cycle ``bvalid`` rises, with ``DMA_SRC``, ``DMA_DST``, ``DMA_LE
 From that cycle ``BUSY`` reads 1 and ``DONE``, ``ERROR``, ``ERROR_WRITE``, ``KIND`` and ``DMA_ERROR_ADDR`` read 0.
 ``BUSY`` stays 1 up to and including the cycle the engine reports the end, and ``DONE`` or ``ERROR`` with the
 other fields are set in the next cycle. ``KIND``, ``ERROR_WRITE`` and ``DMA_ERROR_ADDR`` change only when a
-transfer ends with an error. For its start check the engine sees the core as halted when ``STATUS.HALTED`` is 1,
+transfer ends with an error. The start checks refuse a transfer whose internal range passes the end of its
+memory or whose system range passes 2^32 with ``KIND`` = ``RANGE``, before any traffic. For its start check the
+engine sees the core as halted when ``STATUS.HALTED`` is 1,
 the core is not in its soft reset and no run command is being sent, which is the condition under which the
 instruction memory window is open.
 

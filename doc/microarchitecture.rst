@@ -398,6 +398,9 @@ the components at the pop port. The error pulses come in the cycle after the off
 group can be popped three cycles after its last beat's handshake. ``s_axis_tready`` is registered and rises one
 cycle after the reset is released. The group ring is 6 Kbit of flops at 32 lanes rather than a macro behind the
 RAM wrapper, because a pop reads a whole component vector spread over every beat of a group in one cycle.
+The line width sampled at a line's first beat is kept beside that beat's FIFO entry, and the unpacker takes it
+from the FIFO head when it starts the line, so the framing at the input and the grouping agree for every line
+held.
 
 ``fbd_stream_out``
 ~~~~~~~~~~~~~~~~~~

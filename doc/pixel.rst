@@ -107,6 +107,14 @@ shadow. Table reads take place in the cycle after issue (lanes 0 to 15) and the 
 ``LANES`` = 16) and never on stream back-pressure. Otherwise a shadow write is taken in the cycle it arrives and
 is seen by every ``gamma`` that reads its bank afterwards.
 
+A shadow write lands in the bank that is the shadow in the cycle the tables take it. Because the swap exchanges
+the banks at the end of its pop's issue cycle ``s``, a write taken in cycle ``s`` or earlier lands in the bank
+that becomes active, and a write taken in cycle ``s + 1`` or later lands in the new shadow. A swap never splits,
+drops or repeats a write. The four shadow writes of one DMA beat are separate writes, so a swap between them
+leaves the earlier words in the bank that becomes active and the later ones in the new shadow. The cycle in
+which the tables take a write of the host or of the DMA engine, counted from its handshakes on the host slave
+or on the AXI4 master, is given in :doc:`interface`, section Shadow write timing.
+
 Reference tables
 ~~~~~~~~~~~~~~~~
 
@@ -144,7 +152,7 @@ Line position
 
 ``down`` and ``up`` work on one line at a time, one vector word per instruction in line order. An instruction
 with the line-start bit takes word 0 of a new line, samples ``LINE_WIDTH`` as the line width ``W`` (0 is taken
-as 1), and resets that filter's state. Each following instruction of the same filter takes the next word ``k``.
+as 1 and values above ``MAX_LINE`` as ``MAX_LINE``), and resets that filter's state. Each following instruction of the same filter takes the next word ``k``.
 ``down`` has one line state for both components and ``up`` one for each component, selected by the component
 bit. The result of an instruction taking word ``k`` is word ``k - 1`` of the output line, so the result of a
 line-start instruction is word -1 and one more instruction is issued after the last word to get the last
@@ -250,8 +258,10 @@ Meeting requests
      - the core's value is kept
    * - shadow write while a ``gamma`` issued before the last swap reads that bank
      - the write waits until the read is done, at most two cycles
-   * - shadow write in the cycle of a swap
+   * - shadow write taken by the tables in the issue cycle of a pop that swaps
      - it goes to the bank that becomes active
+   * - shadow write taken by the tables in the cycle after that issue cycle
+     - it goes to the new shadow
    * - ``gamma`` in the bundle of a start-of-frame pop that swaps
      - it uses the old bank
    * - pixel-slot instruction in the bundle after a ``gamma``

@@ -628,8 +628,19 @@ line: ``ERROR_STATUS.LINE_LONG`` is set and the following beats up to and includ
 discarded. A beat with ``tuser[0]`` that is not the first beat of a line ends the current line as a short line
 and starts a new line, and a beat with ``tuser[0]`` is never discarded as a long line's surplus. Discarded beats
 are dropped at the input and never held, so they count neither towards ``WFL_THRESHOLD`` nor as a held ``tlast``
-beat. These errors do not halt the core. ``IN_FORMAT`` and ``LINE_WIDTH`` must not change while beats of a line
-are held.
+beat. These errors do not halt the core. ``IN_FORMAT`` must not change while beats of a line are held.
+
+``LINE_WIDTH`` can be written at any time. Every unit that uses it samples it once per line, with 0 taken as 1
+and values above ``MAX_LINE`` taken as ``MAX_LINE``, and uses the sampled width up to its next sample:
+
+* the input unit in the cycle of the handshake of each line's first beat, which is a beat with ``tuser[0]`` or
+  the first beat kept after reset or after the end of the previous line, so that every beat of a line is framed
+  and split into groups with the width sampled at its first beat
+* the window at advance 0 of each pass
+* ``down`` and ``up`` at an instruction with the line-start bit
+
+A sample sees a write that has taken effect in an earlier cycle. A width from 1 to ``LANES - 1`` is one partial
+word and one group, and the register reads back the value written.
 
 ``wfl`` releases when the input holds at least ``WFL_THRESHOLD`` beats that have not been consumed by pops, or
 holds a beat with ``tlast`` that has not been consumed. At most 64 unconsumed beats are held, so a threshold above
@@ -654,8 +665,8 @@ cells only), ``c - 1`` and ``c``, where ``c`` is the word of the last advance, a
 ``WIN_COLS - 1``. Cell ``j`` of the presented window is therefore pixel ``LANES * (c - 1) + j - H``, so lane ``i``
 of a centred product is pixel ``LANES * (c - 1) + i``.
 
-A pass over a line of ``N = ceil(LINE_WIDTH / LANES)`` words is ``N + 1`` advances. ``LINE_WIDTH`` is sampled
-at advance 0 of each pass, with 0 taken as 1 and values above ``MAX_LINE`` taken as ``MAX_LINE``. Advance ``k`` (``k`` from 0 to
+A pass over a line of ``N = ceil(LINE_WIDTH / LANES)`` words is ``N + 1`` advances, with ``LINE_WIDTH`` as
+sampled at advance 0 of the pass (see Stream access). Advance ``k`` (``k`` from 0 to
 ``N - 1``) takes the incoming word ``k`` and, per row, shifts the row by ``LANES`` cells and appends that row's
 word ``k``. For the incoming row that word is the source register, and for a stored row it is word ``k`` of that
 line, read from its line buffer once in the pass. The incoming word is written into the oldest line's buffer at
