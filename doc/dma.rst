@@ -288,9 +288,13 @@ failing one must be written, the failing one must not, and each later burst may 
      - ``HALT`` with the core running, ``RANGE`` one beat past each memory and exact fits, a zero count, ignored
        low bits
    * - system range checks
-     - in every direction, one beat past 2^32 and an exact fit at 2^32, the largest count (131,071 beats) one
-       beat past and at the top, a start at 0xffff_fff0 with one and two beats, a range failing on both sides
-       (internal address reported), and a zero count at 0xffff_fff0
+     - in every direction, four beats ending at 2^32 and one beat past it, ignored low bits at the top, one and
+       two beats and a zero count from 0xffff_fff0, and a range failing on both sides (internal address
+       reported), then the whole data memory and the whole instruction memory ending at 2^32 and one beat past
+       it, and 131,071 beats failing on the internal side alone and on both sides
+   * - shadow write timing
+     - direction 2 with 1, 3 and 20 beats and every port ready, each shadow write taken by the host in the
+       fourth cycle after its R beat or in the cycle after the previous word, whichever is later
    * - soft reset in mid-burst
      - reset held 1 and 12 cycles with a read burst half received or a write burst half sent and a data-memory
        request inside, then a transfer started in the first cycle after the drain
@@ -310,7 +314,7 @@ failing one must be written, the failing one must not, and each later burst may 
    * - Measure
      - Result
    * - tests passed
-     - 19 of 19
+     - 21 of 21
    * - maximum read bursts outstanding seen
      - 4 (limit 4)
 

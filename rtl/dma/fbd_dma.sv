@@ -77,12 +77,14 @@ module fbd_dma
   logic           [ BEAT_ADDR_BITS-1:0] command_destination;
   logic           [BEAT_COUNT_BITS-1:0] command_beats;
   logic           [ BEAT_ADDR_BITS-1:0] command_internal;
+  logic           [ BEAT_ADDR_BITS-1:0] command_system;
 
   assign command_direction = host_dma_command.direction;
   assign command_source = host_dma_command.source[AXI_ADDR_BITS-1:BEAT_OFFSET_BITS];
   assign command_destination = host_dma_command.destination[AXI_ADDR_BITS-1:BEAT_OFFSET_BITS];
   assign command_beats = host_dma_command.length[DMA_LENGTH_BITS-1:BEAT_OFFSET_BITS];
   assign command_internal = command_direction == DMA_FROM_DMEM ? command_source : command_destination;
+  assign command_system = command_direction == DMA_FROM_DMEM ? command_destination : command_source;
 
   assign start = host_dma_start && state_q == DMA_IDLE && !busy_q && !host_dma_reset;
 
@@ -98,24 +100,55 @@ module fbd_dma
     end
   end
 
-  // start checks
-  logic [BEAT_ADDR_BITS:0] internal_end;
-  logic [BEAT_ADDR_BITS:0] internal_limit;
-  logic                    halt_fail;
-  logic                    range_fail;
+  // range compares on the command, registered for the check cycle
+  logic [ BEAT_ADDR_BITS:0] internal_end;
+  logic [ BEAT_ADDR_BITS:0] internal_limit;
+  logic [BEAT_COUNT_BITS:0] system_low_end;
+  logic                     internal_range_fail;
+  logic                     system_range_fail;
 
-  assign internal_end = {1'b0, internal_start_q} + (BEAT_ADDR_BITS + 1)'(beats_q);
+  assign internal_end = {1'b0, command_internal} + (BEAT_ADDR_BITS + 1)'(command_beats);
 
   always_comb begin
-    unique case (direction_q)
+    unique case (command_direction)
       DMA_TO_IMEM:  internal_limit = (BEAT_ADDR_BITS + 1)'(IMEM_BEATS);
       DMA_TO_GAMMA: internal_limit = (BEAT_ADDR_BITS + 1)'(GAMMA_BEATS);
       default:      internal_limit = (BEAT_ADDR_BITS + 1)'(DMEM_BEATS);
     endcase
   end
 
-  assign halt_fail  = direction_q == DMA_TO_IMEM && !host_dma_core_halted;
-  assign range_fail = internal_end > internal_limit;
+  // A count below 2^17 beats passes 2^32 only from the top 2^17 beats of the
+  // space, so only the low address bits are added.
+  assign system_low_end = {1'b0, command_system[BEAT_COUNT_BITS-1:0]} + (BEAT_COUNT_BITS + 1)'(command_beats);
+
+  assign internal_range_fail = internal_end > internal_limit;
+  assign system_range_fail = &command_system[BEAT_ADDR_BITS-1:BEAT_COUNT_BITS] &&
+      system_low_end > (BEAT_COUNT_BITS + 1)'(1 << BEAT_COUNT_BITS);
+
+  logic [BEAT_ADDR_BITS-1:0] system_start_q;
+  logic                      internal_range_fail_q;
+  logic                      system_range_fail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      system_start_q        <= '0;
+      internal_range_fail_q <= 1'b0;
+      system_range_fail_q   <= 1'b0;
+    end else if (start) begin
+      system_start_q        <= command_system;
+      internal_range_fail_q <= internal_range_fail;
+      system_range_fail_q   <= system_range_fail;
+    end
+  end
+
+  // start checks
+  logic                      halt_fail;
+  logic                      range_fail;
+  logic [BEAT_ADDR_BITS-1:0] range_address;
+
+  assign halt_fail = direction_q == DMA_TO_IMEM && !host_dma_core_halted;
+  assign range_fail = internal_range_fail_q || system_range_fail_q;
+  assign range_address = internal_range_fail_q ? internal_start_q : system_start_q;
 
   // submodule enables
   logic error_q;
@@ -356,7 +389,7 @@ module fbd_dma
             dma_host_result <= '{
                 error_write: 1'b0,
                 kind: DMA_ERROR_RANGE,
-                error_address: {internal_start_q, BEAT_OFFSET_BITS'(0)}
+                error_address: {range_address, BEAT_OFFSET_BITS'(0)}
             };
           end else if (beats_q == '0) begin
             state_q         <= DMA_IDLE;

@@ -105,6 +105,12 @@ bool start_checks(const Command& command, bool halted, Result& result) {
     result.address = internal;
     return false;
   }
+  uint32_t system = aligned(command.direction == FROM_DMEM ? command.destination : command.source);
+  if (uint64_t(system) + 16ull * beats_of(command) > (1ull << 32)) {
+    result.kind = KIND_RANGE;
+    result.address = system;
+    return false;
+  }
   return beats_of(command) != 0;
 }
 
@@ -198,6 +204,8 @@ class Bench {
   uint64_t zero_strobe_beats = 0;
   uint64_t beats_moved = 0;
   uint32_t w_beats_taken = 0;
+  std::vector<uint64_t> r_cycles;
+  std::vector<uint64_t> gamma_cycles;
 
   explicit Bench(VerilatedContext* context) : context_(context), top_(new Vfbd_dma{context}) {}
   ~Bench() {
@@ -283,6 +291,8 @@ class Bench {
     reset_cycle = -1;
     max_reads = 0;
     w_beats_taken = 0;
+    r_cycles.clear();
+    gamma_cycles.clear();
     r_index_ = 0;
     b_index_ = 0;
     aw_index_ = 0;
@@ -461,6 +471,7 @@ class Bench {
     // read data
     if (r_valid_ && top.m_axi_rready) {
       if (r_resp_ != OKAY && read_error_cycle < 0) read_error_cycle = int64_t(cycle);
+      r_cycles.push_back(cycle);
       r_valid_ = false;
       r_index_++;
       r_beat_++;
@@ -546,6 +557,7 @@ class Bench {
     gamma_waiting_ = top.dma_host_gamma_write && !top.host_dma_gamma_ready;
     if (top.dma_host_gamma_write && top.host_dma_gamma_ready) {
       gamma[top.dma_host_gamma_address % kGammaWords] = top.dma_host_gamma_wdata;
+      gamma_cycles.push_back(cycle);
       internal_writes++;
     }
 
@@ -801,7 +813,7 @@ void test_long(Bench& bench) {
 }
 
 void test_page_crossing(Bench& bench) {
-  const uint32_t starts[] = {0x00000ff0, 0x00000f10, 0x00000f00, 0x12345fe0, 0xffffffc0};
+  const uint32_t starts[] = {0x00000ff0, 0x00000f10, 0x00000f00, 0x12345fe0, 0xffffefc0, 0xffffffc0};
   for (int direction = 0; direction < 4; direction++)
     for (uint32_t start : starts) {
       bench.pace = random_pace(bench);
@@ -874,6 +886,53 @@ void test_start_while_busy(Bench& bench) {
   bench.run(200);
   bench.expect(bench.writes_seen.empty() && bench.finishes == finishes + 1, "START while BUSY was not ignored");
   check_memories(bench, first, before, expectation);
+}
+
+// Shadow writes follow their R beat with a fixed delay when every port is ready.
+// Word k of a beat is taken in the fourth cycle after the beat's R handshake, or in
+// the cycle after the previous word, whichever is later.
+void test_shadow_timing(Bench& bench) {
+  const uint32_t lengths[] = {1, 3, 20};
+  for (uint32_t beats : lengths) {
+    bench.pace = Pace();
+    run_transfer(bench, make_command(TO_GAMMA, 0x0000ffc0u, 0x40, beats));
+    bench.expect(bench.r_cycles.size() == beats && bench.gamma_cycles.size() == 4 * beats,
+                 "%zu R beats and %zu shadow writes for %u beats", bench.r_cycles.size(),
+                 bench.gamma_cycles.size(), beats);
+    if (bench.r_cycles.size() != beats || bench.gamma_cycles.size() != 4 * beats) continue;
+    uint64_t previous = 0;
+    for (uint32_t word = 0; word < 4 * beats; word++) {
+      uint64_t expected = bench.r_cycles[word / 4] + 4;
+      if (word > 0) expected = std::max(expected, previous + 1);
+      bench.expect(bench.gamma_cycles[word] == expected, "%u beats: word %u taken %lld cycles after its R beat",
+                   beats, word, (long long)(bench.gamma_cycles[word] - bench.r_cycles[word / 4]));
+      previous = bench.gamma_cycles[word];
+    }
+  }
+}
+
+// the system range ends at 2^32 at most, and the internal range is checked first
+void test_system_range(Bench& bench) {
+  bench.pace = Pace();
+  for (int direction = 0; direction < 4; direction++) {
+    run_transfer(bench, make_command(direction, 0xffffffc0u, 0x40, 4));
+    run_transfer(bench, make_command(direction, 0xffffffd0u, 0x40, 4));
+    run_transfer(bench, make_command(direction, 0xffffffcfu, 0x40, 4));
+    run_transfer(bench, make_command(direction, 0xfffffff0u, 0x40, 1));
+    run_transfer(bench, make_command(direction, 0xfffffff0u, 0x40, 2));
+    run_transfer(bench, make_command(direction, 0xfffffff0u, 0x40, 0));
+    run_transfer(bench, make_command(direction, 0xfffffff0u, 0x00100000, 2));
+  }
+  run_transfer(bench, make_command(TO_DMEM, 0xfffe0000u, 0, kDmemBeats));
+  run_transfer(bench, make_command(TO_DMEM, 0xfffe0010u, 0, kDmemBeats));
+  run_transfer(bench, make_command(FROM_DMEM, 0xfffe0000u, 0, kDmemBeats));
+  run_transfer(bench, make_command(FROM_DMEM, 0xfffe0010u, 0, kDmemBeats));
+  run_transfer(bench, make_command(TO_DMEM, 0xfffdfff0u, 0, kDmemBeats));
+  run_transfer(bench, make_command(TO_IMEM, 0xffff8000u, 0, kImemBeats));
+  run_transfer(bench, make_command(TO_IMEM, 0xffff8010u, 0, kImemBeats));
+  run_transfer(bench, make_command(TO_DMEM, 0xfffe0010u, 0x10, 0x1ffff));
+  run_transfer(bench, make_command(FROM_DMEM, 0x00001000u, 0x10, 0x1ffff));
+  run_transfer(bench, make_command(FROM_DMEM, 0xfffc0000u, 0x10, 0x1ffff));
 }
 
 void test_start_checks(Bench& bench) {
@@ -1077,6 +1136,8 @@ int main(int argc, char** argv) {
       {"write error responses", test_write_errors},
       {"start while busy", test_start_while_busy},
       {"halt and range checks", test_start_checks},
+      {"system range checks", test_system_range},
+      {"shadow write timing", test_shadow_timing},
       {"soft reset in mid-burst", test_reset_mid_burst},
       {"soft reset idle and at start", test_reset_at_start},
   };
