@@ -96,6 +96,10 @@ The status column says what the current test suite does.
        word of one lane
      - window unit, top-level tests
      - window testbench, ``window_edges``
+   * - ``LINE_WIDTH`` of 0, 1 to ``LANES - 1`` and above ``MAX_LINE``, and rewritten between its samples
+     - window, stream and pixel units
+     - window testbench (rewritten after advance 0), stream testbench (``line widths``, rewritten while lines
+       are held), pixel testbench (``chroma_against_scipy`` at ``MAX_LINE`` with the register at 16383)
    * - 1x1, 3x3 and 5x5 filters through the window
      - top-level tests
      - ``window_edges`` (1x1, 3x3, 5x5 and, with seven rows, 7x7)

@@ -516,7 +516,8 @@ module fbd_top
 
   // streams
   fbd_stream_in #(
-      .LANES(LANES)
+      .LANES   (LANES),
+      .MAX_LINE(MAX_LINE)
   ) u_stream_in (
       .clk                             (clk),
       .rst_n                           (core_rst_n),

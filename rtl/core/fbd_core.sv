@@ -287,7 +287,8 @@ module fbd_core
   );
 
   fbd_pixel #(
-      .LANES(LANES)
+      .LANES   (LANES),
+      .MAX_LINE(MAX_LINE)
   ) u_pixel (
       .clk                           (clk),
       .rst_n                         (rst_n),

@@ -2,7 +2,8 @@ module fbd_chroma_down
   import fbd_pkg::*;
   import fbd_pixel_pkg::*;
 #(
-    parameter int LANES = LANES_DEFAULT
+    parameter int LANES    = LANES_DEFAULT,
+    parameter int MAX_LINE = MAX_LINE_DEFAULT
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -59,10 +60,19 @@ module fbd_chroma_down
   product_t     [     Components-1:0][Outputs-1:0][Half:0] product_q;
 
   assign advance = !scalar_core_stall;
-  assign issue = pixel_down_issue_e && advance;
+  assign issue   = pixel_down_issue_e && advance;
 
   // valid lanes of the incoming word
-  assign line_width = (host_pixel_line_width == '0) ? LINE_WIDTH_BITS'(1) : host_pixel_line_width;
+  always_comb begin
+    if (host_pixel_line_width > LINE_WIDTH_BITS'(MAX_LINE)) begin
+      line_width = LINE_WIDTH_BITS'(MAX_LINE);
+    end else if (host_pixel_line_width == '0) begin
+      line_width = LINE_WIDTH_BITS'(1);
+    end else begin
+      line_width = host_pixel_line_width;
+    end
+  end
+
   assign remaining = pixel_down_line_start_e ? CountBits'(line_width) : remaining_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

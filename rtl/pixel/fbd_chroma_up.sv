@@ -2,7 +2,8 @@ module fbd_chroma_up
   import fbd_pkg::*;
   import fbd_pixel_pkg::*;
 #(
-    parameter int LANES = LANES_DEFAULT
+    parameter int LANES    = LANES_DEFAULT,
+    parameter int MAX_LINE = MAX_LINE_DEFAULT
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -67,7 +68,16 @@ module fbd_chroma_up
     assign incoming[sample] = vector_pixel_rdata_a[(2*sample+pixel_up_component_e)*LANE_BITS+:LANE_BITS];
   end
 
-  assign line_width = (host_pixel_line_width == '0) ? LINE_WIDTH_BITS'(1) : host_pixel_line_width;
+  always_comb begin
+    if (host_pixel_line_width > LINE_WIDTH_BITS'(MAX_LINE)) begin
+      line_width = LINE_WIDTH_BITS'(MAX_LINE);
+    end else if (host_pixel_line_width == '0) begin
+      line_width = LINE_WIDTH_BITS'(1);
+    end else begin
+      line_width = host_pixel_line_width;
+    end
+  end
+
   assign remaining = pixel_up_line_start_e ? CountBits'(line_width) :
       remaining_q[pixel_up_component_e];
 

@@ -2,7 +2,8 @@ module fbd_pixel
   import fbd_pkg::*;
   import fbd_pixel_pkg::*;
 #(
-    parameter int LANES = LANES_DEFAULT
+    parameter int LANES    = LANES_DEFAULT,
+    parameter int MAX_LINE = MAX_LINE_DEFAULT
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -139,7 +140,8 @@ module fbd_pixel
 
   // chroma resampling
   fbd_chroma_down #(
-      .LANES(LANES)
+      .LANES   (LANES),
+      .MAX_LINE(MAX_LINE)
   ) u_chroma_down (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -157,7 +159,8 @@ module fbd_pixel
   );
 
   fbd_chroma_up #(
-      .LANES(LANES)
+      .LANES   (LANES),
+      .MAX_LINE(MAX_LINE)
   ) u_chroma_up (
       .clk                  (clk),
       .rst_n                (rst_n),

@@ -1,7 +1,8 @@
 module fbd_stream_in
   import fbd_pkg::*;
 #(
-    parameter int unsigned LANES = LANES_DEFAULT
+    parameter int unsigned LANES    = LANES_DEFAULT,
+    parameter int unsigned MAX_LINE = MAX_LINE_DEFAULT
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,6 +37,7 @@ module fbd_stream_in
   localparam int unsigned LineContainerBits = 16;
 
   logic [                  2:0] components;
+  logic [                 13:0] line_width;
   logic [LineContainerBits-1:0] line_containers;
 
   logic                         accept;
@@ -55,6 +57,7 @@ module fbd_stream_in
   logic [        CountBits-1:0] fifo_count_next;
   logic [    IN_FIFO_DEPTH-1:0] beat_last_q;
   logic [    IN_FIFO_DEPTH-1:0] beat_user_q;
+  logic [                 13:0] beat_width_q                [IN_FIFO_DEPTH];
   logic                         ready_q;
 
   logic                         unpacker_fifo_read;
@@ -74,13 +77,23 @@ module fbd_stream_in
     endcase
   end
 
+  // line width as sampled at a line's first beat
+  always_comb begin
+    if (host_stream_in_line_width > 14'(MAX_LINE)) begin
+      line_width = 14'(MAX_LINE);
+    end else if (host_stream_in_line_width == '0) begin
+      line_width = 14'd1;
+    end else begin
+      line_width = host_stream_in_line_width;
+    end
+  end
+
   always_comb begin
     unique case (components)
-      3'd2: line_containers = {1'b0, host_stream_in_line_width, 1'b0};
-      3'd3:
-      line_containers = {2'b0, host_stream_in_line_width} + {1'b0, host_stream_in_line_width, 1'b0};
-      3'd4: line_containers = {host_stream_in_line_width, 2'b0};
-      default: line_containers = {2'b0, host_stream_in_line_width};
+      3'd2: line_containers = {1'b0, line_width, 1'b0};
+      3'd3: line_containers = {2'b0, line_width} + {1'b0, line_width, 1'b0};
+      3'd4: line_containers = {line_width, 2'b0};
+      default: line_containers = {2'b0, line_width};
     endcase
   end
 
@@ -160,6 +173,14 @@ module fbd_stream_in
     end
   end
 
+  // The unpacker takes the width from the line's first beat, so a width written
+  // while beats are held changes only the lines that start after it.
+  always_ff @(posedge clk) begin
+    if (keep && line_begins) begin
+      beat_width_q[write_pointer_q[IndexBits-1:0]] <= line_width;
+    end
+  end
+
   fbd_ram_1r1w #(
       .DEPTH(IN_FIFO_DEPTH),
       .WIDTH(AXIS_BITS)
@@ -179,7 +200,7 @@ module fbd_stream_in
       .clk                             (clk),
       .rst_n                           (rst_n),
       .components                      (components),
-      .line_width                      (host_stream_in_line_width),
+      .line_width                      (beat_width_q[read_pointer_q[IndexBits-1:0]]),
       .fifo_unpacker_beat_valid        (fifo_count != '0),
       .fifo_unpacker_head_user         (beat_user_q[read_pointer_q[IndexBits-1:0]]),
       .fifo_unpacker_head_last         (beat_last_q[read_pointer_q[IndexBits-1:0]]),

@@ -5,7 +5,7 @@ import sys
 import numpy as np
 from scipy import ndimage
 
-WIDTHS = [77, 100, 1000, 33, 130]
+WIDTHS = [77, 100, 1000, 33, 130, 4096]
 DOWN_FILTERS = [
     (68, 44, 0, -14, 7),
     (2, 1, 0, 0, 2),

@@ -21,6 +21,10 @@
 namespace {
 
 constexpr int kLanes = TB_LANES;
+constexpr int kMaxLine = 4096;
+
+// line width as every unit samples it
+int clamp_width(int width) { return std::min(std::max(width, 1), kMaxLine); }
 constexpr int kHalf = kLanes / 2;
 constexpr int kWords = kLanes * 16 / 32;
 constexpr int kSegments = 128;
@@ -481,7 +485,7 @@ class Bench {
     if (instr.line_start) {
       down_lines_[0] = LineHistory();
       down_lines_[1] = LineHistory();
-      down_lines_[0].width = down_lines_[1].width = std::max(line_width_, 1);
+      down_lines_[0].width = down_lines_[1].width = clamp_width(line_width_);
       down_valid_ = true;
     }
     if (!down_valid_) error("down issued before any line start");
@@ -508,7 +512,7 @@ class Bench {
     LineHistory& line = up_lines_[component];
     if (instr.line_start) {
       line = LineHistory();
-      line.width = std::max(line_width_, 1);
+      line.width = clamp_width(line_width_);
       up_valid_[component] = true;
     }
     if (!up_valid_[component]) error("up issued before any line start");
@@ -850,8 +854,15 @@ void test_chroma_scipy(Bench& bench, const std::vector<ChromaCase>& cases) {
   int before = bench.errors();
   std::mt19937& random = bench.random();
   int tag = 1000;
+  std::vector<std::pair<const ChromaCase*, int>> runs;
   for (const ChromaCase& item : cases) {
-    bench.set_line_width(item.width);
+    runs.push_back({&item, item.width});
+    // a register value above MAX_LINE acts as MAX_LINE
+    if (item.width == kMaxLine) runs.push_back({&item, 16383});
+  }
+  for (auto& [item_pointer, register_width] : runs) {
+    const ChromaCase& item = *item_pointer;
+    bench.set_line_width(register_width);
     int words = (item.width + kLanes - 1) / kLanes;
     bench.captured().clear();
     if (item.kind == "down") {

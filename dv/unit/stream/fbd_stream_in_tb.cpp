@@ -19,6 +19,10 @@ constexpr int kContainers = 8;
 constexpr int kFifoDepth = 64;
 constexpr int kMaxReported = 8;
 constexpr uint64_t kCycleLimit = 100000;
+constexpr int kMaxLine = 4096;
+
+// line width as every unit samples it
+int clamp_width(int width) { return std::min(std::max(width, 1), kMaxLine); }
 
 struct Beat {
   uint16_t data[kContainers];
@@ -42,11 +46,10 @@ struct BeatOutcome {
 
 class Framer {
  public:
-  Framer(int components, int width) : components_(components), width_(width) {
-    line_beats_ = (width_ * components_ + kContainers - 1) / kContainers;
-  }
+  Framer(int components, int width) : components_(components), register_width_(width) {}
 
-  BeatOutcome feed(const Beat& beat) {
+  // register_width is LINE_WIDTH in the cycle of the beat's handshake, taken at a line's first beat
+  BeatOutcome feed(const Beat& beat, int register_width = -1) {
     BeatOutcome outcome;
     if (discarding_) {
       if (beat.user) {
@@ -62,6 +65,8 @@ class Framer {
     }
     if (!in_line_) {
       in_line_ = true;
+      width_ = clamp_width(register_width >= 0 ? register_width : register_width_);
+      line_beats_ = (width_ * components_ + kContainers - 1) / kContainers;
       line_.clear();
       line_user_ = beat.user;
       line_last_index_ = -1;
@@ -112,8 +117,9 @@ class Framer {
   }
 
   int components_;
-  int width_;
-  int line_beats_;
+  int register_width_;
+  int width_ = 1;
+  int line_beats_ = 1;
   bool in_line_ = false;
   bool discarding_ = false;
   bool line_user_ = false;
@@ -205,6 +211,8 @@ struct Scenario {
   bool wfl_gate = false;
   int groups_per_line = 1;
   int reset_after_cycles = -1;
+  // LINE_WIDTH while each beat is offered, random in the cycles between beats
+  std::vector<int> beat_widths;
 };
 
 class Bench {
@@ -312,7 +320,8 @@ bool run_scenario(Bench& bench, const Scenario& scenario, uint32_t seed, int* po
 
   Framer framer(scenario.components, scenario.width);
   std::vector<BeatOutcome> outcomes;
-  for (const auto& beat : scenario.beats) outcomes.push_back(framer.feed(beat));
+  for (size_t i = 0; i < scenario.beats.size(); i++)
+    outcomes.push_back(framer.feed(scenario.beats[i], scenario.beat_widths.empty() ? -1 : scenario.beat_widths[i]));
   std::deque<Group>& expected = framer.groups();
   const size_t total_groups = expected.size();
 
@@ -352,6 +361,9 @@ bool run_scenario(Bench& bench, const Scenario& scenario, uint32_t seed, int* po
       top->s_axis_tvalid = 0;
       top->s_axis_tlast = rng() & 1;
       top->s_axis_tuser = rng() & 1;
+    }
+    if (!scenario.beat_widths.empty()) {
+      top->host_stream_in_line_width = offering ? scenario.beat_widths[next_beat] : rng() & 0x3fff;
     }
 
     // core side: wff, wfl gate and pops
@@ -552,6 +564,30 @@ Scenario wfl_scenario(std::mt19937& rng, int components, int width) {
   scenario.threshold = std::min(100, builder.line_beats() + 3);
   builder.frame(4);
   scenario.beats = builder.beats();
+  return scenario;
+}
+
+// LINE_WIDTH changes while lines are held: 0, partial words, MAX_LINE and above, with
+// a new value offered in every cycle that is not a line's first beat
+Scenario width_scenario(std::mt19937& rng, int components, const std::vector<int>& widths, double pop_rate) {
+  Scenario scenario;
+  scenario.name = "line widths C=" + std::to_string(components) + " pops " + std::to_string(int(pop_rate * 100)) + "%";
+  scenario.components = components;
+  scenario.in_format = components;
+  scenario.threshold = static_cast<int>(rng() % 128);
+  scenario.source_rate = 1.0;
+  scenario.pop_rate = pop_rate;
+  const LineKind kinds[] = {LineKind::Normal, LineKind::Normal, LineKind::Short, LineKind::Long,
+                            LineKind::LongNoLast, LineKind::UserMidLine};
+  for (size_t line = 0; line < widths.size(); line++) {
+    StreamBuilder builder(rng, components, clamp_width(widths[line]));
+    LineKind kind = line == 0 ? LineKind::Normal : kinds[rng() % 6];
+    builder.line(kind, line == 0 || rng() % 5 == 0);
+    for (size_t beat = 0; beat < builder.beats().size(); beat++) {
+      scenario.beats.push_back(builder.beats()[beat]);
+      scenario.beat_widths.push_back(beat == 0 ? widths[line] : static_cast<int>(rng() & 0x3fff));
+    }
+  }
   return scenario;
 }
 
@@ -782,6 +818,19 @@ int main(int argc, char** argv) {
     scenario.pop_rate = 1.0;
     scenario.name = "full rate C=" + std::to_string(components);
     record(run_scenario(bench, scenario, seed++), scenario.name);
+  }
+
+  // every line width from the register's range, at a slow and at a full pop rate
+  for (int components : {1, 3, 4}) {
+    std::vector<int> widths = {0, 1, kLanes - 1, kLanes, 0, kLanes + 1, 2, 3 * kLanes + 5, 1, kLanes - 1};
+    if (components == 1) {
+      widths.insert(widths.end(), {kMaxLine, 0, 16383, kMaxLine + 1, 5, kMaxLine - 1, 0});
+    }
+    for (int line = 0; line < 24; line++) widths.push_back(static_cast<int>(rng() % (5 * kLanes)));
+    for (double pop_rate : {0.2, 1.0}) {
+      Scenario scenario = width_scenario(rng, components, widths, pop_rate);
+      record(run_scenario(bench, scenario, seed++), scenario.name);
+    }
   }
 
   record(run_reset_test(bench, rng), "reset in traffic");

@@ -27,7 +27,7 @@ constexpr int kLatency = 1 + kRowsPerWord;
 constexpr int kResetBusy = 2;
 constexpr int kUnknown = -1;
 constexpr int kMaxReported = 12;
-constexpr int kFramesPerSeed = 14;
+constexpr int kFramesPerSeed = 15;
 const std::array<uint32_t, 5> kSeeds = {11, 12, 13, 14, 15};
 
 enum Mode { kNormal = 0, kFirst = 1, kFlush = 2 };
@@ -51,7 +51,7 @@ class WindowModel {
 
   Window advance(int mode, const std::vector<uint16_t>& word, int width_register) {
     if (next_ == 0) {
-      width_ = width_register;
+      width_ = std::clamp(width_register, 1, kMaxLine);
       words_ = (width_ + kLanes - 1) / kLanes;
       mode_ = mode;
       incoming_.known = true;
@@ -328,7 +328,7 @@ class Bench {
 
 int pick_width(Bench& bench, int frame) {
   const int round_up = kLanes * ((kMaxLine / kLanes) / 2);
-  const std::array<int, 10> fixed = {
+  const std::array<int, 15> fixed = {
       kLanes,
       kMaxLine,
       kLanes * 5 + 1,
@@ -339,6 +339,11 @@ int pick_width(Bench& bench, int frame) {
       kMaxLine - 1,
       kLanes * 3,
       kLanes * 2 + kHalo,
+      0,
+      1,
+      kLanes - 1,
+      kMaxLine + 1,
+      16383,
   };
   if (frame < static_cast<int>(fixed.size())) return fixed[frame];
   if (bench.chance(30)) return bench.uniform(kLanes, 4 * kLanes);
@@ -368,7 +373,7 @@ bool run_frame(Bench& bench, int frame) {
   for (int line = 1; line < lines; line++) passes.push_back(kNormal);
   for (int flush = 0; flush < flushes; flush++) passes.push_back(kFlush);
 
-  const int words = (width + kLanes - 1) / kLanes;
+  const int words = (std::clamp(width, 1, kMaxLine) + kLanes - 1) / kLanes;
   const bool with_reset = bench.chance(15);
   const int reset_pass = bench.uniform(0, static_cast<int>(passes.size()) - 1);
   const int reset_advance = bench.uniform(0, words);
@@ -376,8 +381,12 @@ bool run_frame(Bench& bench, int frame) {
   bench.set_width(width);
   bench.idle(bench.uniform(0, 3));
 
+  // the register may change anywhere after advance 0 of a pass, which samples it
+  const bool rewrite_width = bench.chance(50);
   for (int pass = 0; pass < static_cast<int>(passes.size()); pass++) {
+    bench.set_width(width);
     for (int advance = 0; advance <= words; advance++) {
+      if (advance == 1 && rewrite_width) bench.set_width(bench.uniform(0, 16383));
       const int gap = pick_gap(bench);
       while (!bench.interval_met(gap)) bench.cycle_idle();
 
