@@ -129,12 +129,14 @@ module fbd_dma
   logic                      internal_range_fail_q;
   logic                      system_range_fail_q;
 
+  // These are loaded on the host's start pulse alone, to keep them off the
+  // start enable, and are read only in the check cycle after an accepted start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       system_start_q        <= '0;
       internal_range_fail_q <= 1'b0;
       system_range_fail_q   <= 1'b0;
-    end else if (start) begin
+    end else if (host_dma_start) begin
       system_start_q        <= command_system;
       internal_range_fail_q <= internal_range_fail;
       system_range_fail_q   <= system_range_fail;
