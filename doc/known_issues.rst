@@ -101,8 +101,8 @@ Weaknesses
      - A DMA shadow write counts as taken when it enters the host's write register and reaches the tables one to
        three cycles later. The bank it lands in follows the cycle the tables take it, and that cycle is stated
        from the R handshake in :doc:`interface`, section Shadow write timing. The DMA unit testbench checks the
-       delay from the R handshake to the host's register. The delay from there to the tables was read from the
-       RTL of the host and the table unit.
+       delay from the R handshake to the host, and the host testbench that the write is in the shadow write
+       register in the next cycle. The whole path was not run at the top level.
    * - DMA testbench models
      - The DMA unit testbench models the data-memory port with a fixed latency, trusts ``rlast`` from the slave
        and never sends a short or long burst. A transfer whose system range passes 4 GB is refused with

@@ -864,6 +864,7 @@ class Bench {
     dma_ = DmaStub();
     dma_imem_queue_.clear();
     dma_gamma_queue_.clear();
+    dma_gamma_entered_ = false;
     for (int i = 0; i < cycles; i++) edge(false);
     top_->rst_n = 1;
     model_.reset();
@@ -1355,6 +1356,15 @@ class Bench {
   // dma writes the host took in this cycle, and how long an offer has waited
   void sample_dma() {
     auto* t = top_.get();
+
+    // a dma shadow write taken by the host sits in the shadow write register in the next cycle
+    if (dma_gamma_entered_ && t->rst_n &&
+        (!t->host_pixel_gamma_write || t->host_pixel_gamma_address != dma_gamma_entered_write_.address ||
+         t->host_pixel_gamma_wdata != dma_gamma_entered_write_.data)) {
+      result_.fail("cycle %llu: dma shadow write 0x%03x missing from the shadow write register",
+                   (unsigned long long)cycle_, dma_gamma_entered_write_.address);
+    }
+
     dma_start_seen_ = t->rst_n && t->host_dma_start;
     dma_reset_seen_ = t->rst_n && t->host_dma_reset;
     dma_imem_accept_ = t->rst_n && t->dma_host_imem_write && t->host_dma_imem_ready;
@@ -1367,6 +1377,8 @@ class Bench {
       dma_gamma_queue_.push_back(dma_.gamma);
       dma_gamma_writes_++;
     }
+    dma_gamma_entered_ = dma_gamma_accept_;
+    dma_gamma_entered_write_ = dma_.gamma;
     if (!t->rst_n || !dma_.offer || dma_imem_accept_ || dma_gamma_accept_) {
       dma_.wait = 0;
       return;
@@ -1627,6 +1639,8 @@ class Bench {
   bool dma_reset_seen_ = false;
   bool dma_imem_accept_ = false;
   bool dma_gamma_accept_ = false;
+  bool dma_gamma_entered_ = false;
+  DmaGammaWrite dma_gamma_entered_write_;
   uint64_t dma_starts_ = 0;
   uint64_t dma_finishes_ = 0;
   uint64_t dma_imem_writes_ = 0;
