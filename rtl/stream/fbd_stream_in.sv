@@ -57,7 +57,6 @@ module fbd_stream_in
   logic [        CountBits-1:0] fifo_count_next;
   logic [    IN_FIFO_DEPTH-1:0] beat_last_q;
   logic [    IN_FIFO_DEPTH-1:0] beat_user_q;
-  logic [                 13:0] beat_width_q                [IN_FIFO_DEPTH];
   logic                         ready_q;
 
   logic                         unpacker_fifo_read;
@@ -175,6 +174,8 @@ module fbd_stream_in
 
   // The unpacker takes the width from the line's first beat, so a width written
   // while beats are held changes only the lines that start after it.
+  logic [IN_FIFO_DEPTH-1:0][13:0] beat_width_q;
+
   always_ff @(posedge clk) begin
     if (keep && line_begins) begin
       beat_width_q[write_pointer_q[IndexBits-1:0]] <= line_width;
