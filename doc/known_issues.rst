@@ -92,8 +92,9 @@ Weaknesses
      - The input unit, the window and the chroma filters each sample ``LINE_WIDTH`` once per line with the same
        clamping, as the reference manual states in Stream access, so a width of 0, a width above ``MAX_LINE`` and
        a write in the middle of a pass or of a held line have a stated outcome. The input unit keeps the width
-       sampled at each held line start in flops (64 entries of 14 bits). A pass with a line width of 0 is the one
-       RTL line that ``make coverage`` did not reach before a test wrote that width.
+       sampled at each held line start in flops (64 entries of 14 bits). A pass with a line width of 0 was the one
+       RTL line that ``make coverage`` did not reach. The window testbench now runs such passes, and ``make
+       coverage`` has not been run again since.
    * - Gamma shadow-write wait
      - A shadow write waits at most two cycles after each swap, but a program that swaps every two cycles could
        hold it off for longer. Swaps happen once per frame in practice.
