@@ -93,9 +93,10 @@ The start checks are made in the cycle after ``START``, before any traffic, in t
 2. ``RANGE`` when the beat-aligned internal address (``DMA_DST`` for directions 0 to 2, ``DMA_SRC`` for 3) plus
    16 times the beat count exceeds the size of that memory. ``DMA_ERROR_ADDR`` is the beat-aligned internal
    address. Otherwise ``RANGE`` when the beat-aligned system address (``DMA_SRC`` for directions 0 to 2,
-   ``DMA_DST`` for 3) plus 16 times the beat count exceeds 2^32, and ``DMA_ERROR_ADDR`` is the beat-aligned
-   system address. A range that ends exactly at 2^32 passes, as does one that ends exactly at the end of its
-   internal memory.
+   ``DMA_DST`` for 3) plus 16 times the beat count exceeds 2\ :sup:`32`, and ``DMA_ERROR_ADDR`` is the
+   beat-aligned system address. A range that ends exactly at 2\ :sup:`32` passes, as does one that ends exactly
+   at the end of its internal memory.
+
 3. A count of zero beats ends the transfer as done, with no traffic.
 
 A transfer that fails a check, or has no beats, ends two cycles after ``START``.
@@ -228,8 +229,8 @@ Implementation notes
 
 Both range compares are made on the command as it is copied in the ``START`` cycle, and their results are
 registered with it, so the check cycle only selects between flops. The system compare adds the low 17 bits of the
-beat address to the count and checks that the upper 11 are all ones, because a count below 2^17 beats can pass
-2^32 only from the last 2^17 beats of the space. The AR
+beat address to the count and checks that the upper 11 are all ones, because a count below 2\ :sup:`17` beats
+can pass 2\ :sup:`32` only from the last 2\ :sup:`17` beats of the space. The AR
 and AW paths compute the next burst length from the low eight bits of the beat address and the beats left, and the
 address and count updates are the only wide adds on them.
 
@@ -288,10 +289,10 @@ failing one must be written, the failing one must not, and each later burst may 
      - ``HALT`` with the core running, ``RANGE`` one beat past each memory and exact fits, a zero count, ignored
        low bits
    * - system range checks
-     - in every direction, four beats ending at 2^32 and one beat past it, ignored low bits at the top, one and
-       two beats and a zero count from 0xffff_fff0, and a range failing on both sides (internal address
-       reported), then the whole data memory and the whole instruction memory ending at 2^32 and one beat past
-       it, and 131,071 beats failing on the internal side alone and on both sides
+     - in every direction, four beats ending at 2\ :sup:`32` and one beat past it, ignored low bits at the top,
+       one and two beats and a zero count from 0xffff_fff0, and a range failing on both sides (internal address
+       reported), then the whole data memory and the whole instruction memory ending at 2\ :sup:`32` and one
+       beat past it, and 131,071 beats failing on the internal side alone and on both sides
    * - shadow write timing
      - direction 2 with 1, 3 and 20 beats and every port ready, each shadow write taken by the host in the
        fourth cycle after its R beat or in the cycle after the previous word, whichever is later

@@ -462,11 +462,10 @@ the start in the cycle ``bvalid`` rises, with ``DMA_SRC``, ``DMA_DST``, ``DMA_LE
 From that cycle ``BUSY`` reads 1 and ``DONE``, ``ERROR``, ``ERROR_WRITE``, ``KIND`` and ``DMA_ERROR_ADDR`` read 0.
 ``BUSY`` stays 1 up to and including the cycle the engine reports the end, and ``DONE`` or ``ERROR`` with the
 other fields are set in the next cycle. ``KIND``, ``ERROR_WRITE`` and ``DMA_ERROR_ADDR`` change only when a
-transfer ends with an error. The start checks refuse a transfer whose internal range passes the end of its
-memory or whose system range passes 2^32 with ``KIND`` = ``RANGE``, before any traffic. For its start check the
-engine sees the core as halted when ``STATUS.HALTED`` is 1,
-the core is not in its soft reset and no run command is being sent, which is the condition under which the
-instruction memory window is open.
+transfer ends with an error. A transfer whose internal range passes the end of its memory, or whose system
+range passes 2\ :sup:`32`, is refused by the start checks with ``KIND`` = ``RANGE`` before any traffic. For its
+start check the engine sees the core as halted when ``STATUS.HALTED`` is 1, the core is not in its soft reset
+and no run command is being sent, which is the condition under which the instruction memory window is open.
 
 Meeting requests
 ----------------

@@ -152,7 +152,8 @@ Line position
 
 ``down`` and ``up`` work on one line at a time, one vector word per instruction in line order. An instruction
 with the line-start bit takes word 0 of a new line, samples ``LINE_WIDTH`` as the line width ``W`` (0 is taken
-as 1 and values above ``MAX_LINE`` as ``MAX_LINE``), and resets that filter's state. Each following instruction of the same filter takes the next word ``k``.
+as 1 and values above ``MAX_LINE`` as ``MAX_LINE``), and resets that filter's state. Each following instruction
+of the same filter takes the next word ``k``.
 ``down`` has one line state for both components and ``up`` one for each component, selected by the component
 bit. The result of an instruction taking word ``k`` is word ``k - 1`` of the output line, so the result of a
 line-start instruction is word -1 and one more instruction is issued after the last word to get the last
