@@ -120,12 +120,15 @@ void Model::dma_start() {
   uint64_t size = command.direction == dma::TO_IMEM ? dma::IMEM_BYTES
                   : command.direction == dma::TO_GAMMA ? dma::GAMMA_BYTES
                                                        : DMEM_BYTES;
-  uint64_t end = static_cast<uint64_t>(internal) + static_cast<uint64_t>(dma::BEAT_BYTES) * command.beats;
+  uint32_t system = command.direction == dma::FROM_DMEM ? command.destination : command.source;
+  uint64_t span = static_cast<uint64_t>(dma::BEAT_BYTES) * command.beats;
 
   if (command.direction == dma::TO_IMEM && (!halted_ || core_reset_)) {
     dma_finish(dma::Kind::Halt, false, 0);
-  } else if (end > size) {
+  } else if (internal + span > size) {
     dma_finish(dma::Kind::Range, false, internal);
+  } else if (system + span > dma::SYSTEM_BYTES) {
+    dma_finish(dma::Kind::Range, false, system);
   } else if (command.beats == 0) {
     dma_finish(dma::Kind::None, false, 0);
   } else {

@@ -38,6 +38,7 @@ constexpr uint32_t BEAT_BYTES = 16;
 constexpr uint32_t MAX_BURST = 16;
 constexpr uint32_t IMEM_BYTES = 0x8000;
 constexpr uint32_t GAMMA_BYTES = 0x800;
+constexpr uint64_t SYSTEM_BYTES = uint64_t{1} << 32;
 
 using Beat = std::array<uint8_t, BEAT_BYTES>;
 

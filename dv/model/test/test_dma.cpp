@@ -200,6 +200,43 @@ void start_checks() {
   expect_eq(status(model), dma::ERROR | (3u << dma::KIND_SHIFT), "RANGE with the end past 4 GB");
   clear_events(model);
 
+  // system range, one beat past 4 GB and the exact fit, in each direction
+  for (int direction = 0; direction < 4; ++direction) {
+    bool out = direction == dma::FROM_DMEM;
+    uint32_t top = 0xffffffc0u;
+    start(model, out ? 0x40 : top + 0x7, out ? top + 0x7 : 0x40, 16 * 5, direction);
+    expect_eq(status(model), dma::ERROR | (3u << dma::KIND_SHIFT), "system RANGE one beat past 4 GB");
+    expect_eq(model.host_read(dma::CSR_ERROR_ADDR), top, "system RANGE error address is the beat-aligned address");
+    expect_eq(model.irq_status() & (3u << IRQ_DMA_DONE), 1u << IRQ_DMA_ERROR, "IRQ_STATUS DMA_ERROR on system RANGE");
+    expect_eq(model.error_status(), 0u, "system RANGE sets no error status");
+    clear_events(model);
+    start(model, out ? 0x40 : top + 0x7, out ? top + 0x7 : 0x40, 16 * 4 + 0xf, direction);
+    check(model.dma_busy(), "system range ending at 4 GB starts");
+    model.dma_transfer(system);
+    expect_eq(status(model), dma::DONE, "system range ending at 4 GB ends as done");
+    clear_events(model);
+  }
+  bool written = true;
+  for (uint32_t beat = 0; beat < 4; ++beat) written = written && system.written(0xffffffc0u + 16 * beat);
+  check(written && !system.written(0), "exact fit out of the data memory writes the last four beats below 4 GB");
+
+  // the internal range is checked first
+  start(model, 0xfffffff0u, DMEM_BYTES - 16, 16 * 2, dma::TO_DMEM);
+  expect_eq(model.host_read(dma::CSR_ERROR_ADDR), DMEM_BYTES - 16, "internal RANGE reported before system RANGE");
+  clear_events(model);
+  start(model, 0xffff0000u, 0x100, 16 * 0x1ffff, dma::TO_DMEM);
+  expect_eq(model.host_read(dma::CSR_ERROR_ADDR), 0x100u, "largest count fails the internal range first");
+  clear_events(model);
+  start(model, 0u - DMEM_BYTES + 16, 0, DMEM_BYTES, dma::TO_DMEM);
+  expect_eq(status(model), dma::ERROR | (3u << dma::KIND_SHIFT), "whole data memory one beat past 4 GB");
+  expect_eq(model.host_read(dma::CSR_ERROR_ADDR), 0u - DMEM_BYTES + 16, "whole data memory system error address");
+  clear_events(model);
+  start(model, 0u - DMEM_BYTES, 0, DMEM_BYTES, dma::TO_DMEM);
+  check(model.dma_busy(), "whole data memory ending at 4 GB starts");
+  model.dma_transfer(system);
+  expect_eq(status(model), dma::DONE, "whole data memory ending at 4 GB ends as done");
+  clear_events(model);
+
   start(model, 0x44440000u, 0x100, 0xf, dma::TO_DMEM);
   expect_eq(status(model), dma::DONE, "zero beats end as done");
   expect_eq(model.irq_status() & (3u << IRQ_DMA_DONE), 1u << IRQ_DMA_DONE, "IRQ_STATUS DMA_DONE on zero beats");
