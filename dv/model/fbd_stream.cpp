@@ -35,12 +35,9 @@ bool StreamIn::assemble(int lanes, int components, int line_width) {
   if (assembled_) return true;
   settle();
 
-  int groups = std::max(1, (line_width + lanes - 1) / lanes);
-  if (group_ >= groups) {
-    group_ = 0;
-    short_line_ = false;
-  }
-  int pixels = std::min(lanes, line_width - lanes * group_);
+  if (group_ == 0) line_width_ = std::max(1, line_width);
+  int groups = (line_width_ + lanes - 1) / lanes;
+  int pixels = std::min(lanes, line_width_ - lanes * group_);
   int needed = (pixels * components + 7) / 8;
   bool last_group = group_ == groups - 1;
 

@@ -22,6 +22,7 @@ class StreamIn {
   void feed(const Beat &beat) { queue_.push_back(beat); }
   void clear();
 
+  // the line width counts only when the first group of a line is assembled
   bool assemble(int lanes, int components, int line_width);
   std::vector<uint16_t> take();
   // the assembled group holds the start-of-frame beat; valid between assemble() and the last take()
@@ -41,6 +42,7 @@ class StreamIn {
   std::deque<Beat> queue_;
   int group_ = 0;
   int component_ = 0;
+  int line_width_ = 1;
   bool short_line_ = false;
   bool discarding_ = false;
 

@@ -14,6 +14,7 @@ Window::Window(int lanes, int rows, int max_line)
 void Window::reset() {
   index_ = 0;
   pass_mode_ = enc::ADV_NORMAL;
+  pass_width_ = 1;
   cells_.assign(rows_, std::vector<uint16_t>(2 * lanes_ + halo_, 0));
   presented_ = cells_;
   last_pixel_.assign(rows_, 0);
@@ -35,9 +36,12 @@ void Window::append(int row, const std::vector<uint16_t> &word, int first_pixel,
 }
 
 void Window::advance(uint32_t mode, const std::vector<uint16_t> &source, int line_width) {
-  int words = std::max(1, (line_width + lanes_ - 1) / lanes_);
-  int k = std::min(index_, words);
-  if (k == 0) pass_mode_ = mode;
+  if (index_ == 0) {
+    pass_mode_ = mode;
+    pass_width_ = std::max(1, line_width);
+  }
+  int words = (pass_width_ + lanes_ - 1) / lanes_;
+  int k = index_;
   int stored = rows_ - 1;
 
   if (k < words) {
@@ -58,7 +62,7 @@ void Window::advance(uint32_t mode, const std::vector<uint16_t> &source, int lin
       buffers_[row_buffer_[0]][address] = incoming;
     }
 
-    for (int r = 0; r < rows_; ++r) append(r, row_words[r], lanes_ * k, line_width);
+    for (int r = 0; r < rows_; ++r) append(r, row_words[r], lanes_ * k, pass_width_);
   } else {
     for (int r = 0; r < rows_; ++r) {
       std::vector<uint16_t> copies(lanes_, last_pixel_[r]);

@@ -10,7 +10,8 @@ class Window {
   Window(int lanes, int rows, int max_line);
   void reset();
 
-  // updates the rows and line buffers at once; publish() makes the rows visible to dot products
+  // updates the rows and line buffers at once; publish() makes the rows visible to dot products. The line width
+  // counts only at advance 0 of a pass.
   void advance(uint32_t mode, const std::vector<uint16_t> &source, int line_width);
   void publish() { presented_ = cells_; }
 
@@ -26,6 +27,7 @@ class Window {
   int words_;
   int index_ = 0;
   uint32_t pass_mode_ = 0;
+  int pass_width_ = 1;
   std::vector<std::vector<uint16_t>> cells_;
   std::vector<std::vector<uint16_t>> presented_;
   std::vector<uint16_t> last_pixel_;
