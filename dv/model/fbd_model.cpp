@@ -120,7 +120,11 @@ Model::Model(const Config &config)
 
 void Model::write_bundle(uint32_t index, const Bundle &bundle) { imem_.at(index) = bundle; }
 
-void Model::feed(const Beat &beat) { input_.feed(beat); }
+void Model::feed(const Beat &beat) {
+  Beat sampled = beat;
+  sampled.width = line_width();
+  input_.feed(sampled);
+}
 
 int Model::line_width() const {
   return std::max(1, std::min(static_cast<int>(line_width_ & 0x3fff), config_.max_line));

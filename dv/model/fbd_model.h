@@ -48,6 +48,7 @@ class Model {
   uint32_t host_read(uint32_t offset);
   bool host_error() const { return host_error_; }
 
+  // a beat fed now counts as taken at the input port now, with the LINE_WIDTH of this moment
   void feed(const Beat &beat);
   void run();
 

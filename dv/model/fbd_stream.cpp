@@ -35,7 +35,7 @@ bool StreamIn::assemble(int lanes, int components, int line_width) {
   if (assembled_) return true;
   settle();
 
-  if (group_ == 0) line_width_ = std::max(1, line_width);
+  if (group_ == 0) line_width_ = std::max(1, !queue_.empty() && queue_.front().width ? queue_.front().width : line_width);
   int groups = (line_width_ + lanes - 1) / lanes;
   int pixels = std::min(lanes, line_width_ - lanes * group_);
   int needed = (pixels * components + 7) / 8;

@@ -11,6 +11,8 @@ struct Beat {
   std::array<uint16_t, 8> data{};
   bool last = false;
   bool user = false;
+  // LINE_WIDTH as sampled at the beat's handshake, 0 where the feeder gave none
+  int width = 0;
 };
 
 // input unit: framing of lines into groups and planar component vectors
@@ -22,7 +24,7 @@ class StreamIn {
   void feed(const Beat &beat) { queue_.push_back(beat); }
   void clear();
 
-  // the line width counts only when the first group of a line is assembled
+  // a line is framed with the width sampled at its first beat
   bool assemble(int lanes, int components, int line_width);
   std::vector<uint16_t> take();
   // the assembled group holds the start-of-frame beat; valid between assemble() and the last take()

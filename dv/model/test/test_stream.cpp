@@ -246,6 +246,32 @@ void blocked_pop() {
   check(b.model.issues().size() == 3 && b.model.issues()[1].cycle == 1, "pop issues on the next model cycle");
 }
 
+// each line keeps the LINE_WIDTH of its first beat's arrival, whenever it is popped, and 0 frames one pixel
+void width_per_line() {
+  const int lanes = config.lanes;
+  const int wide = 2 * lanes + 5;
+  const int narrow = lanes - 1;
+  Bench b;
+  b.csr(CSR_LINE_WIDTH, static_cast<uint32_t>(wide));
+  std::vector<uint16_t> first = ramp(wide, 0x100);
+  std::vector<uint16_t> second = ramp(wide, 0x400);
+  std::vector<uint16_t> third = ramp(narrow, 0x700);
+  b.feed_containers(first, true, true);
+  b.feed_containers(second, false, true);
+  b.csr(CSR_LINE_WIDTH, static_cast<uint32_t>(narrow));
+  b.feed_containers(third, false, true);
+  b.csr(CSR_LINE_WIDTH, 0);
+  b.feed_containers({0x7ff}, false, true);
+  b.csr(CSR_LINE_WIDTH, static_cast<uint32_t>(wide));
+  pops(b, 8);
+  check(b.go() == State::Halted, "width per line runs");
+  expect_lanes(b.model.vreg(3), lanes_of(first, 2 * lanes, 5), "first line ends after its third group");
+  expect_lanes(b.model.vreg(6), lanes_of(second, 2 * lanes, 5), "held line keeps the width of its first beat");
+  expect_lanes(b.model.vreg(7), lanes_of(third, 0, narrow), "next line takes the new width as one group");
+  expect_lanes(b.model.vreg(8), lanes_of({0x7ff}, 0, 1), "width 0 frames one pixel");
+  expect_eq(b.model.error_status(), 0u, "no short or long line");
+}
+
 }  // namespace
 
 void test_stream() {
@@ -259,6 +285,7 @@ void test_stream() {
   wait_for_line();
   push_trim();
   blocked_pop();
+  width_per_line();
 }
 
 }  // namespace selftest

@@ -205,7 +205,8 @@ void window_longest(uint32_t register_value) {
   check(mismatches == 0, tag + "last pixel replicated at the right end");
 }
 
-// LINE_WIDTH written in the middle of a pass counts from the next pass, and in the input unit from the next line
+// LINE_WIDTH written in the middle of a pass counts from the next pass. In the input unit it counts from the next
+// line to arrive, so line 1, already held, keeps the old width.
 void window_width_change() {
   const int lanes = config.lanes;
   const int rows = config.win_rows;
@@ -218,12 +219,14 @@ void window_width_change() {
   auto line_width = [&](int pass) { return pass < 2 ? wide : narrow; };
 
   Bench b;
-  b.csr(CSR_LINE_WIDTH, static_cast<uint32_t>(wide));
-  for (int line = 0; line < lines; ++line) {
+  auto feed_line = [&](int line) {
     std::vector<uint16_t> containers(line_width(line));
     for (size_t x = 0; x < containers.size(); ++x) containers[x] = pixel(line, static_cast<int>(x));
     b.feed_containers(containers, line == 0, true);
-  }
+  };
+  b.csr(CSR_LINE_WIDTH, static_cast<uint32_t>(wide));
+  feed_line(0);
+  feed_line(1);
 
   // one pop and advance per word, the write after advance 1 of pass 1
   uint32_t pc = 0;
@@ -252,7 +255,10 @@ void window_width_change() {
     if (b.model.issues().size() == issued) continue;
     issued = b.model.issues().size();
     uint32_t at = b.model.issues().back().pc;
-    if (at == write_at) b.csr(CSR_LINE_WIDTH, static_cast<uint32_t>(narrow));
+    if (at == write_at) {
+      b.csr(CSR_LINE_WIDTH, static_cast<uint32_t>(narrow));
+      feed_line(2);
+    }
     auto found = probes.find(at);
     if (found == probes.end()) continue;
     int pass = found->second.first;
