@@ -94,6 +94,7 @@ void AxiMemory::clear_counters() {
   counters_.writes_outstanding = writes;
   bursts_.clear();
   write_beats_.clear();
+  read_beat_cycles_.clear();
   first_error_address_ = 0xffffffffu;
   first_error_cycle_ = 0;
 }
@@ -361,6 +362,7 @@ void AxiMemory::update() {
   if (r_fire_) {
     ReadBurst &burst = reads_.front();
     ++counters_.read_beats;
+    read_beat_cycles_.push_back(cycle);
     if (r_code_ != AXI_RESP_OKAY && first_error_cycle_ == 0) first_error_cycle_ = cycle;
     r_valid_ = false;
     if (burst.beat == burst.length) {

@@ -136,6 +136,8 @@ class AxiMemory {
   const AxiCounters &counters() const { return counters_; }
   const std::vector<AxiBurst> &bursts() const { return bursts_; }
   const std::vector<AxiWriteBeat> &write_beats() const { return write_beats_; }
+  // handshake cycle of every R beat since the counters were cleared
+  const std::vector<uint64_t> &read_beat_cycles() const { return read_beat_cycles_; }
   void clear_counters();
   bool idle() const;
   // an AR, AW or W is offered and not yet taken
@@ -228,6 +230,7 @@ class AxiMemory {
   std::deque<Response> responses_;
   std::vector<AxiBurst> bursts_;
   std::vector<AxiWriteBeat> write_beats_;
+  std::vector<uint64_t> read_beat_cycles_;
   AxiCounters counters_;
 
   bool aw_ready_ = false;

@@ -17,30 +17,44 @@ Config model_config(const BuildConfig &config) {
 
 bool is_wfl(const enc::Bundle &bundle) { return enc::field(enc::scalar_slot(bundle), 42, 6) == enc::SOP_WFL; }
 
-}  // namespace
-
-Expected run_model(const Scenario &scenario, const BuildConfig &config) {
-  Model model(model_config(config));
-  for (const auto &write : scenario.setup) model.host_write(write.first, write.second);
-  for (const auto &word : scenario.model_memory) model.host_write(enc::HOST_DMEM_BASE + word.first, word.second);
-  for (size_t index = 0; index < scenario.program.size(); ++index)
-    model.write_bundle(static_cast<uint32_t>(index), scenario.program[index]);
-  for (const StreamBeat &beat : scenario.input) {
+void feed(Model &model, const std::vector<StreamBeat> &beats) {
+  for (const StreamBeat &beat : beats) {
     Beat converted;
     for (int k = 0; k < 8; ++k) converted.data[static_cast<size_t>(k)] = beat.data[k];
     converted.last = beat.last;
     converted.user = beat.user;
     model.feed(converted);
   }
+}
+
+}  // namespace
+
+Expected run_model(const Scenario &scenario, const BuildConfig &config) { return run_model_staged(scenario, config, {}); }
+
+Expected run_model_staged(const Scenario &scenario, const BuildConfig &config, const std::vector<Stage> &stages) {
+  Model model(model_config(config));
+  for (const auto &write : scenario.setup) model.host_write(write.first, write.second);
+  for (const auto &word : scenario.model_memory) model.host_write(enc::HOST_DMEM_BASE + word.first, word.second);
+  for (size_t index = 0; index < scenario.program.size(); ++index)
+    model.write_bundle(static_cast<uint32_t>(index), scenario.program[index]);
+  feed(model, scenario.input);
   model.host_write(enc::CSR_START_PC, scenario.start_pc);
   model.run();
 
   Expected expected;
   size_t seen_issues = 0;
   size_t wfl_count = 0;
+  size_t next_stage = 0;
   Model::State state = Model::State::Running;
-  while (state == Model::State::Running && model.cycle() < scenario.cycle_limit) {
+  while (model.cycle() < scenario.cycle_limit) {
     state = model.step();
+    if (state == Model::State::Blocked && next_stage < stages.size()) {
+      const Stage &stage = stages[next_stage++];
+      expected.stage_pcs.push_back(model.pc());
+      for (const auto &write : stage.host) model.host_write(write.first, write.second);
+      feed(model, stage.input);
+      state = Model::State::Running;
+    }
     for (; seen_issues < model.issues().size(); ++seen_issues) {
       uint32_t pc = model.issues()[seen_issues].pc;
       if (pc < scenario.program.size() && is_wfl(scenario.program[pc])) {
@@ -48,6 +62,7 @@ Expected run_model(const Scenario &scenario, const BuildConfig &config) {
         ++wfl_count;
       }
     }
+    if (state != Model::State::Running) break;
   }
   expected.halted = state == Model::State::Halted;
   expected.line_cycles_after_halt = model.line_cycles();
@@ -70,6 +85,7 @@ Expected run_model(const Scenario &scenario, const BuildConfig &config) {
   for (uint32_t address : scenario.memory_reads) expected.memory.push_back(model.host_read(enc::HOST_DMEM_BASE + address));
   expected.cause = model.cause();
   expected.error_pc = model.error_pc();
+  expected.error_status = model.error_status();
   return expected;
 }
 

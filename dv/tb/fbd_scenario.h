@@ -42,6 +42,17 @@ struct Expected {
   std::vector<uint32_t> line_cycles;
   uint32_t line_cycles_after_halt = 0;
   std::vector<uint32_t> memory;
+  // ERROR_STATUS at the halt, which compare() leaves to the test
+  uint32_t error_status = 0;
+  // the last bundle issued when the model reached each stage
+  std::vector<uint32_t> stage_pcs;
+};
+
+// host writes and input given while the core waits after the bundle at waiting_pc
+struct Stage {
+  uint32_t waiting_pc = 0;
+  std::vector<std::pair<uint32_t, uint32_t>> host;
+  std::vector<StreamBeat> input;
 };
 
 struct Observed {
@@ -61,6 +72,8 @@ struct Observed {
 
 // the reference model side, kept in one file so that only it depends on the model's interface
 Expected run_model(const Scenario &scenario, const BuildConfig &config);
+// the model takes each stage in turn when it blocks
+Expected run_model_staged(const Scenario &scenario, const BuildConfig &config, const std::vector<Stage> &stages);
 uint32_t model_reset_value(uint32_t offset, const BuildConfig &config);
 
 // with this set, scenarios run on the model alone and print a summary, to check test programs
