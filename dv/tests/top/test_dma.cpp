@@ -628,6 +628,124 @@ TOP_TEST(dma_start_checks) {
   tb::run_and_compare(bench, scenario);
 }
 
+// The system range against 2^32 in every direction: one beat past the top is refused before any traffic with the
+// beat-aligned system address, a range that ends at the top runs, and so do the largest counts that fit.
+TOP_TEST(dma_system_range) {
+  bench.host.set_delays(1, 90);
+  Channel channel(bench);
+  const uint32_t internal_size[4] = {tb::IMEM_BYTES, DMEM_BYTES, tb::GAMMA_WINDOW_BYTES, DMEM_BYTES};
+
+  // data memory and instruction memory hold known words, so that a refused transfer shows if it wrote anything
+  write_dmem(channel, 0, random_bytes(bench, 0x400));
+  write_dmem(channel, DMEM_BYTES - 0x400, random_bytes(bench, 0x400));
+  for (uint32_t first : {0u, IMEM_DEPTH - 64}) {
+    std::vector<Bundle> image;
+    for (int index = 0; index < 64; ++index)
+      image.push_back({{static_cast<uint32_t>(bench.rng()()), static_cast<uint32_t>(bench.rng()()),
+                        static_cast<uint32_t>(bench.rng()()), static_cast<uint32_t>(bench.rng()())}});
+    bench.load_program(image, first);
+    for (uint32_t index = 0; index < image.size(); ++index) channel.model.write_bundle(first + index, image[index]);
+  }
+
+  auto command_for = [](int direction, uint32_t system, uint32_t internal, uint32_t beats) {
+    tb::DmaCommand command{system, internal, 16 * beats, direction};
+    if (direction == tb::DMA_FROM_DMEM) std::swap(command.source, command.destination);
+    return command;
+  };
+
+  // internal words a transfer may touch, compared with the model after it
+  auto check_internal = [&](const std::string &what, int direction, uint32_t internal, uint32_t beats) {
+    if (direction == tb::DMA_TO_GAMMA) return;
+    std::vector<uint32_t> beat_list;
+    uint32_t stride = beats > 64 ? beats / 61 : 1;
+    for (uint32_t beat = 0; beat < beats; beat += stride) beat_list.push_back(beat);
+    beat_list.push_back(beats - 1);
+    for (uint32_t beat : beat_list) {
+      uint32_t address = internal + 16 * beat;
+      if (direction == tb::DMA_TO_IMEM) {
+        for (uint32_t word = 0; word < 4; ++word)
+          channel.read(what + ": instruction memory word " + hex(address + 4 * word), HOST_IMEM_BASE + address + 4 * word);
+      } else if (!same_bytes(bench, what + ": data memory", address, model_dmem(channel.model, address, 16),
+                             read_dmem(bench, address, 16))) {
+        return;
+      }
+    }
+  };
+
+  auto refused = [&](const std::string &what, const tb::DmaCommand &command, uint32_t error_address,
+                     uint32_t internal) {
+    bench.memory.set_expect_idle(true);
+    bench.memory.clear_counters();
+    std::vector<uint8_t> system_before = bench.memory.load(0xffffffc0u, 64);
+    uint32_t status = run_dma(channel, command);
+    bench.tick(20);
+    expect_end(channel, what, status, tb::DMA_ERROR | tb::DMA_KIND_RANGE);
+    expect_error_address(channel, what + ": DMA_ERROR_ADDR", error_address);
+    if (!bench.memory.bursts().empty() || bench.memory.counters().read_beats || bench.memory.counters().write_beats)
+      bench.fail(what + ": traffic on the AXI4 master for a refused transfer");
+    same_bytes(bench, what + ": system memory below 4 GB", 0xffffffc0u, system_before, bench.memory.load(0xffffffc0u, 64));
+    check_internal(what, command.direction, internal, std::min<uint32_t>(command.length / 16, 8));
+    bench.memory.set_expect_idle(false);
+  };
+
+  auto runs = [&](const std::string &what, const tb::DmaCommand &command, uint32_t system, uint32_t internal) {
+    uint32_t beats = command.length / 16;
+    bench.memory.set_expect_idle(false);
+    bench.memory.clear_counters();
+    std::vector<uint8_t> before;
+    if (command.direction == tb::DMA_FROM_DMEM) before = bench.memory.load(system - 16, 16 * beats + 16);
+    uint32_t status = finish_dma(channel, std::nullopt, 40 * static_cast<uint64_t>(beats) + 20000);
+    expect_end(channel, what, status, tb::DMA_DONE);
+    expect_bursts(bench, what, 0, system, beats, command.direction == tb::DMA_FROM_DMEM);
+    if (command.direction == tb::DMA_FROM_DMEM)
+      same_bytes(bench, what + ": system memory", system - 16, channel.system.expected(system - 16, before),
+                 bench.memory.load(system - 16, 16 * beats + 16));
+    check_internal(what, command.direction, internal, beats);
+    if (!bench.memory.idle() || bench.memory.offering()) bench.fail(what + ": system memory bus not idle after DONE");
+  };
+
+  for (int direction = 0; direction < 4; ++direction) {
+    random_timing(bench);
+    const std::string tag = "direction " + std::to_string(direction) + ": ";
+    const uint32_t size = internal_size[direction];
+    const uint32_t internal = size - 16 * 4;
+
+    // five beats from 64 bytes below the top, low bits set, then four
+    uint32_t system = 0xffffffc0u;
+    tb::DmaCommand command = command_for(direction, system + 0xb, internal - 16 + 0x7, 5);
+    refused(tag + "one beat past 4 GB", command, system, internal - 16);
+    command = command_for(direction, system + 0xb, internal + 0x7, 4);
+    command.length |= 0xf;
+    bench.memory.store(system, random_bytes(bench, 64));
+    start_dma(channel, command);
+    runs(tag + "exact fit at 4 GB", command, system, internal);
+
+    // one beat at the last beat address, then two
+    command = command_for(direction, 0xfffffff0u, internal, 2);
+    refused(tag + "two beats from the last beat of the space", command, 0xfffffff0u, internal);
+    command = command_for(direction, 0xfffffff0u, internal, 1);
+    start_dma(channel, command);
+    runs(tag + "last beat of the space", command, 0xfffffff0u, internal);
+
+    // the whole internal memory against the top of the space
+    const uint32_t beats = size / 16;
+    command = command_for(direction, 0u - size + 16, 0, beats);
+    refused(tag + "whole memory one beat past 4 GB", command, 0u - size + 16, 0);
+    command = command_for(direction, 0u - size, 0, beats);
+    start_dma(channel, command);
+    runs(tag + "whole memory ending at 4 GB", command, 0u - size, 0);
+
+    // the largest count fails on both sides and reports the internal address
+    command = command_for(direction, 0xffff0000u, 0x40, tb::DMA_LENGTH_MASK >> 4);
+    refused(tag + "largest count", command, 0x40, 0x40);
+    command = command_for(direction, 0xfffffff0u, 0, 0);
+    command.length = 0xf;
+    bench.memory.set_expect_idle(true);
+    expect_end(channel, tag + "zero beats at the last beat address", run_dma(channel, command), tb::DMA_DONE);
+    bench.memory.set_expect_idle(false);
+  }
+}
+
 // CTRL.DMA_RESET in the middle of a read burst and of a write burst, then a transfer started at once
 TOP_TEST(dma_soft_reset) {
   bench.host.set_delays(0, 100);
