@@ -139,7 +139,7 @@ void write_raw(const std::string &path, const std::vector<uint16_t> &values) {
   }
 }
 
-void line_test(Bench &bench, int width, int lines, int frames, bool camera_rate) {
+void line_test(Bench &bench, int width, int lines, int frames, bool camera_rate, int64_t line_width = -1) {
   const tb::BuildConfig &config = bench.config();
   if (width > config.max_line) {
     bench.fail("line width " + std::to_string(width) + " exceeds MAX_LINE of this build");
@@ -157,12 +157,12 @@ void line_test(Bench &bench, int width, int lines, int frames, bool camera_rate)
   int filter_shift = 0;
   while ((1 << filter_shift) < kernel_sum * kernel_sum) ++filter_shift;
 
-  std::string name = "line_" + std::to_string(width);
+  std::string name = "line_" + std::to_string(line_width < 0 ? width : line_width);
   Scenario scenario = make_scenario(name, line_program(shape, lines, frames));
   int beats_per_group = 3 * config.lanes / 8;
   int threshold = camera_rate ? 42 : 3 * beats_per_group;
   scenario.setup = {{CSR_IN_FORMAT, 3},
-                    {CSR_LINE_WIDTH, static_cast<uint32_t>(width)},
+                    {CSR_LINE_WIDTH, static_cast<uint32_t>(line_width < 0 ? width : line_width)},
                     {CSR_OUT_WIDTH, static_cast<uint32_t>(width)},
                     {CSR_WFL_THRESHOLD, static_cast<uint32_t>(threshold)}};
   const int *matrix[3] = {luma_row, blue_row, red_row};
@@ -260,6 +260,15 @@ TOP_TEST(line_8192) { line_test(bench, 8192, 4, 1, false); }
 
 // width not a multiple of 32, two frames
 TOP_TEST(line_odd_width) { line_test(bench, bench.config().max_line - 71, 3, 2, false); }
+
+// LINE_WIDTH at MAX_LINE, one above and at the field's maximum, each taken as MAX_LINE
+TOP_TEST(line_width_max) {
+  const int max_line = bench.config().max_line;
+  for (int64_t written : {int64_t{max_line}, int64_t{max_line} + 1, int64_t{0x3fff}}) {
+    line_test(bench, max_line, 3, 1, false, written);
+    if (bench.failed()) return;
+  }
+}
 
 }  // namespace top
 }  // namespace fbd

@@ -77,8 +77,10 @@ void add_coef_set(Scenario &scenario, int set, const int coef[5], int shift, int
 
 Scenario make_scenario(const std::string &name, const Program &program);
 
-// unrolled window program over one frame with 1x1, 3x3, 5x5 and 7x7 products, one push per word
-Scenario window_scenario(Bench &bench, const std::string &name, int width, int lines, bool pop_after_adv);
+// unrolled window program over one frame with 1x1, 3x3, 5x5 and 7x7 products, one push per word; LINE_WIDTH is
+// written as line_width when it is given, else as width
+Scenario window_scenario(Bench &bench, const std::string &name, int width, int lines, bool pop_after_adv,
+                         int64_t line_width = -1);
 
 }  // namespace top
 }  // namespace fbd
