@@ -169,7 +169,8 @@ std::vector<StreamBeat> line_beats(const std::vector<uint16_t> &pixels, bool sta
 
 // LINE_WIDTH written in the middle of a pass, with part of a line already taken at the input and once with a
 // line start held. The window keeps the width of advance 0 to the end of its pass, and the input unit frames each
-// line with the width of its first beat's handshake, so line 2 keeps its width while pass 2 takes the new one.
+// line with the width of its first beat's handshake, so line 2 keeps two groups while pass 2 takes three words
+// and advances once without a pop. Line 2 framed with the new width would end short and shift line 3.
 TOP_TEST(line_width_change) {
   const int lanes = bench.config().lanes;
   const int rows = bench.config().win_rows;
@@ -180,7 +181,7 @@ TOP_TEST(line_width_change) {
   const int lines = 4;
   const int wide = 3 * lanes + 5;
   const int narrow = lanes + 3;
-  const int last = 2 * lanes - 1;
+  const int last = 3 * lanes - 1;
   auto words_of = [lanes](int width) { return (width + lanes - 1) / lanes; };
 
   // width sampled by the window for each pass and by the input unit for each line
