@@ -635,8 +635,8 @@ void Model::execute_pixel(uint32_t slot) {
   std::vector<uint16_t> result;
   switch (op) {
     case POP_GAMMA: result = pixel_.gamma(table, va); break;
-    case POP_DOWN: result = pixel_.down(line_start, va, vb, chroma_down_, line_width_); break;
-    case POP_UP: result = pixel_.up(line_start, component, va, chroma_up_, line_width_); break;
+    case POP_DOWN: result = pixel_.down(line_start, va, vb, chroma_down_, static_cast<uint32_t>(line_width())); break;
+    case POP_UP: result = pixel_.up(line_start, component, va, chroma_up_, static_cast<uint32_t>(line_width())); break;
     case POP_PACKLO:
     case POP_PACKHI: result = pixel_.pack(op == POP_PACKHI, va, vb); break;
     default: result = pixel_.unpack(op == POP_UNPACKC, va, vb); break;

@@ -454,6 +454,29 @@ void chroma_down() {
   expect_lanes(b.model.vreg(6), repeat({1000, -1000}), "CHROMA_DOWN read in the issue cycle");
 }
 
+// a line start samples LINE_WIDTH above MAX_LINE as MAX_LINE, so the last pixel of a full line is replicated
+std::vector<uint16_t> down_last_word(uint32_t line_width) {
+  const int words = config.max_line / config.lanes;
+  Bench b;
+  b.csr(CSR_LINE_WIDTH, line_width);
+  b.csr(CHROMA_DOWN, down_fields(68, 44, 0, -14, 7));
+  for (int word = 0; word <= words; ++word) {
+    b.put(static_cast<uint32_t>(3 * word), 0, v_bcasti(1, static_cast<uint32_t>(100 + 100 * word)));
+    b.put(static_cast<uint32_t>(3 * word + 2), 0, 0, p_raw(POP_DOWN, 2, 1, 1, 0, word == 0));
+  }
+  b.put(static_cast<uint32_t>(3 * words + 6), s_halt());
+  b.go();
+  return b.model.vreg(2);
+}
+
+void chroma_width_clamp() {
+  std::vector<uint16_t> at_max = down_last_word(static_cast<uint32_t>(config.max_line));
+  expect_lanes(down_last_word(0x3fff), at_max, "down samples LINE_WIDTH 16383 as MAX_LINE");
+  expect_lanes(down_last_word(static_cast<uint32_t>(config.max_line) + 1), at_max,
+               "down samples LINE_WIDTH MAX_LINE + 1 as MAX_LINE");
+  check(at_max[config.lanes - 1] != 0, "last word of a full line replicates its last pixel");
+}
+
 // down on a ramp two words long, interior exact, and saturation
 void chroma_down_ramp() {
   const int lanes = config.lanes;
@@ -635,6 +658,7 @@ void test_pixel() {
   chroma_down();
   chroma_down_ramp();
   chroma_up();
+  chroma_width_clamp();
   pack_unpack();
   pixel_resets();
 }
