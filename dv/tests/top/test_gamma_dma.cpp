@@ -61,6 +61,13 @@ Segments merged(const Segments &old, const Segments &transfer, int count, bool b
   return result;
 }
 
+bool same_results(const tb::Expected &a, const tb::Expected &b) {
+  if (a.writes.size() != b.writes.size()) return false;
+  for (size_t index = 0; index < a.writes.size(); ++index)
+    if (a.writes[index].index != b.writes[index].index || a.writes[index].lanes != b.writes[index].lanes) return false;
+  return true;
+}
+
 bool same_writes(const tb::Expected &expected, const tb::Observed &observed) {
   if (expected.writes.size() != observed.writes.size()) return false;
   for (size_t index = 0; index < expected.writes.size(); ++index) {
@@ -237,6 +244,10 @@ TOP_TEST(pixel_gamma_dma_swap) {
     tb::Expected expected = expected_for(count);
     if (expected.stage_pcs != std::vector<uint32_t>{first_wait, second_wait, third_wait})
       bench.fail(scenario.name + ": the model did not wait where the test expects");
+    for (int other : {count - 1, count + 1})
+      if (other >= 0 && other <= WORDS && same_results(expected_for(other), expected))
+        bench.fail(scenario.name + ": the gammas give the same results with " + std::to_string(other) + " and " +
+                   std::to_string(count) + " words before the swap, so the check cannot see a one-cycle shift");
     if (!tb::compare(bench, scenario, expected, observed)) {
       std::string matching;
       for (int before = 0; before <= WORDS; ++before)
