@@ -88,18 +88,31 @@ Weaknesses
    * - Clock gates that open too often
      - Every gated flop keeps its own enable, so a gate stuck open, or open in extra cycles, changes no value and
        no test can see it. Only the power figure would show it.
-   * - Window line width
-     - A change of ``LINE_WIDTH`` in the middle of a pass, and widths outside ``LANES`` to ``MAX_LINE``, are not
-       tested. A pass with a line width of 0 is the one RTL line that ``make coverage`` does not reach.
+   * - Line width
+     - The input unit, the window and the chroma filters each sample ``LINE_WIDTH`` once per line with the same
+       clamping, as the reference manual states in Stream access, so a width of 0, a width above ``MAX_LINE`` and
+       a write in the middle of a pass or of a held line have a stated outcome. The input unit keeps the width
+       sampled at each held line start in flops (64 entries of 14 bits). A pass with a line width of 0 was the one
+       RTL line that ``make coverage`` did not reach. The window testbench now runs such passes, and ``make
+       coverage`` has not been run again since. At the top level ``line_width_small``, ``line_width_max`` and
+       ``line_width_change`` test the window and the input unit on every build. The reference model samples a
+       line's width when the test feeds it the line's first beat, so a test must feed the model in the order in
+       which beats and host writes reach the block.
    * - Gamma shadow-write wait
      - A shadow write waits at most two cycles after each swap, but a program that swaps every two cycles could
        hold it off for longer. Swaps happen once per frame in practice.
    * - DMA shadow writes and the swap
-     - A DMA shadow write counts as taken when it enters the host's write register and reaches the tables up to
-       three cycles later. A swap that falls in that window is not tested at the top level.
+     - A DMA shadow write counts as taken when it enters the host's write register and reaches the tables one to
+       three cycles later. The bank it lands in follows the cycle the tables take it, and that cycle is stated
+       from the R handshake in :doc:`interface`, section Shadow write timing. The DMA unit testbench checks the
+       delay from the R handshake to the host, and the host testbench that the write is in the shadow write
+       register in the next cycle. At the top level ``pixel_gamma_dma_swap`` places the swap 0 to 16 cycles after
+       the first of two R beats, with no other traffic, and checks the bank of every word through gammas. No test
+       places a host shadow write or a gamma wait among the words of a DMA transfer.
    * - DMA testbench models
      - The DMA unit testbench models the data-memory port with a fixed latency, trusts ``rlast`` from the slave
-       and never sends a short or long burst. System addresses wrap at 4 GB without an error.
+       and never sends a short or long burst. A transfer whose system range passes 4 GB is refused with
+       ``RANGE`` before any traffic, which ``dma_system_range`` tests at the top level.
    * - Drain end
      - A DMA drain ends one cycle after its last response, because the engine's busy and drain flags are
        registered. The DMA chapter states the cycle.

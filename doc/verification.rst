@@ -99,6 +99,11 @@ The status column says what the current test suite does.
    * - 1x1, 3x3 and 5x5 filters through the window
      - top-level tests
      - ``window_edges`` (1x1, 3x3, 5x5 and, with seven rows, 7x7)
+   * - ``LINE_WIDTH`` of 0, 1, ``LANES - 1``, ``MAX_LINE``, ``MAX_LINE + 1`` and 16,383; a write in the middle of
+       a pass and of a line, and one with the start of the next line held
+     - top-level tests, model self-test
+     - ``line_width_small``, ``line_width_max`` (against NumPy and SciPy as well), ``line_width_change``, on every
+       build
    * - dot product with each base, with and without write-back, saturation at both bounds, shift 0
      - vector unit, top-level tests
      - vector testbench, ``vector_dot``
@@ -145,6 +150,10 @@ The status column says what the current test suite does.
      - pixel testbench, top-level tests
      - ``pixel_gamma_tables``, ``pixel_gamma_swap``, ``pixel_gamma_backpressure``, ``pixel_gamma_shadow_writes``
        (writes that race the first swap) and ``pixel_gamma_shadow_writes_after_swap``
+   * - swap of a start-of-frame pop before, between and after the shadow writes of a DMA transfer, with the
+       bank of every word read back through gammas after this swap and the next
+     - top-level tests
+     - ``pixel_gamma_dma_swap`` (the swap 0 to 16 cycles after the first of two R beats)
    * - chroma down and up sampling at widths that are not a multiple of 32; pack and unpack
      - pixel testbench, top-level tests
      - ``pixel_chroma``
@@ -153,6 +162,10 @@ The status column says what the current test suite does.
      - DMA unit, top-level tests
      - DMA testbench, ``dma_dmem_lengths``, ``dma_error_response``, ``dma_start_checks``, ``dma_soft_reset``,
        ``dma_reset_first_cycle``
+   * - DMA system range one beat past 2^32 and ending exactly at 2^32 in every direction, with the largest
+       counts that fit and the largest count, and no bus traffic for a refused transfer
+     - DMA unit, top-level tests, model self-test
+     - ``dma_system_range``
    * - program and gamma tables loaded by DMA, then a line program
      - top-level tests
      - ``dma_program_tables``
