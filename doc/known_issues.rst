@@ -97,7 +97,10 @@ Weaknesses
        a write in the middle of a pass or of a held line have a stated outcome. The input unit keeps the width
        sampled at each held line start in flops (64 entries of 14 bits). A pass with a line width of 0 was the one
        RTL line that ``make coverage`` did not reach. The window testbench now runs such passes, and ``make
-       coverage`` has not been run again since.
+       coverage`` has not been run again since. At the top level ``line_width_small``, ``line_width_max`` and
+       ``line_width_change`` test the window and the input unit on every build. The reference model samples a
+       line's width when the test feeds it the line's first beat, so a test must feed the model in the order in
+       which beats and host writes reach the block.
    * - Gamma shadow-write wait
      - A shadow write waits at most two cycles after each swap, but a program that swaps every two cycles could
        hold it off for longer. Swaps happen once per frame in practice.
@@ -106,11 +109,13 @@ Weaknesses
        three cycles later. The bank it lands in follows the cycle the tables take it, and that cycle is stated
        from the R handshake in :doc:`interface`, section Shadow write timing. The DMA unit testbench checks the
        delay from the R handshake to the host, and the host testbench that the write is in the shadow write
-       register in the next cycle. The whole path was not run at the top level.
+       register in the next cycle. At the top level ``pixel_gamma_dma_swap`` places the swap 0 to 16 cycles after
+       the first of two R beats, with no other traffic, and checks the bank of every word through gammas. No test
+       places a host shadow write or a gamma wait among the words of a DMA transfer.
    * - DMA testbench models
      - The DMA unit testbench models the data-memory port with a fixed latency, trusts ``rlast`` from the slave
        and never sends a short or long burst. A transfer whose system range passes 4 GB is refused with
-       ``RANGE`` before any traffic.
+       ``RANGE`` before any traffic, which ``dma_system_range`` tests at the top level.
    * - Drain end
      - A DMA drain ends one cycle after its last response, because the engine's busy and drain flags are
        registered. The DMA chapter states the cycle.

@@ -120,7 +120,11 @@ Model::Model(const Config &config)
 
 void Model::write_bundle(uint32_t index, const Bundle &bundle) { imem_.at(index) = bundle; }
 
-void Model::feed(const Beat &beat) { input_.feed(beat); }
+void Model::feed(const Beat &beat) {
+  Beat sampled = beat;
+  sampled.width = line_width();
+  input_.feed(sampled);
+}
 
 int Model::line_width() const {
   return std::max(1, std::min(static_cast<int>(line_width_ & 0x3fff), config_.max_line));
@@ -631,8 +635,8 @@ void Model::execute_pixel(uint32_t slot) {
   std::vector<uint16_t> result;
   switch (op) {
     case POP_GAMMA: result = pixel_.gamma(table, va); break;
-    case POP_DOWN: result = pixel_.down(line_start, va, vb, chroma_down_, line_width_); break;
-    case POP_UP: result = pixel_.up(line_start, component, va, chroma_up_, line_width_); break;
+    case POP_DOWN: result = pixel_.down(line_start, va, vb, chroma_down_, static_cast<uint32_t>(line_width())); break;
+    case POP_UP: result = pixel_.up(line_start, component, va, chroma_up_, static_cast<uint32_t>(line_width())); break;
     case POP_PACKLO:
     case POP_PACKHI: result = pixel_.pack(op == POP_PACKHI, va, vb); break;
     default: result = pixel_.unpack(op == POP_UNPACKC, va, vb); break;
