@@ -58,5 +58,6 @@ define newline
 endef
 
 include dv/coverage/coverage.mk
+include dv/formal/formal.mk
 include tools/synthesis.mk
 include tools/simulator.mk

@@ -1,0 +1,2 @@
+fbd_fifo.sv
+fbd_fifo_formal.sv

@@ -1,0 +1,3 @@
+fbd_pkg.sv
+fbd_host_imem.sv
+fbd_host_imem_formal.sv
