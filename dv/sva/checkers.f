@@ -12,3 +12,6 @@ dv/sva/fbd_dmem_checker.sv
 dv/sva/fbd_top_checker.sv
 dv/sva/fbd_axi_master_checker.sv
 dv/sva/fbd_dma_checker.sv
+dv/sva/fbd_dma_buffer_checker.sv
+dv/sva/fbd_dma_reader_checker.sv
+dv/sva/fbd_dma_writer_checker.sv

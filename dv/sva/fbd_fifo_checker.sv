@@ -75,6 +75,38 @@ module fbd_fifo_checker #(
   assert_first_word :
   assert property (@(posedge clk) disable iff (!rst_n) first_word |=> pop_data == first_data_q);
 
+  // order against a shadow copy, so no word is lost, duplicated or reordered
+  logic [     WIDTH-1:0] shadow_q        [DEPTH];
+  logic [CountWidth-1:0] shadow_pushed_q;
+  logic [CountWidth-1:0] shadow_popped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_pushed_q <= '0;
+      shadow_popped_q <= '0;
+    end else if (clear) begin
+      shadow_pushed_q <= '0;
+      shadow_popped_q <= '0;
+    end else begin
+      shadow_pushed_q <= shadow_pushed_q + CountWidth'(push);
+      shadow_popped_q <= shadow_popped_q + CountWidth'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push && !clear) begin
+      shadow_q[shadow_pushed_q[CountWidth-2:0]] <= push_data;
+    end
+  end
+
+  assert_count_is_transfers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count == CountWidth'(shadow_pushed_q - shadow_popped_q));
+
+  assert_pop_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_valid |-> pop_data == shadow_q[shadow_popped_q[CountWidth-2:0]]);
+
   // known controls
   assert_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({clear, push_valid, pop_ready}));

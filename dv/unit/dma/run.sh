@@ -17,6 +17,9 @@ sources=(
   dv/sva/fbd_fifo_checker.sv
   dv/sva/fbd_axi_master_checker.sv
   dv/sva/fbd_dma_checker.sv
+  dv/sva/fbd_dma_buffer_checker.sv
+  dv/sva/fbd_dma_reader_checker.sv
+  dv/sva/fbd_dma_writer_checker.sv
 )
 mkdir -p "$directory"
 
