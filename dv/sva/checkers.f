@@ -5,9 +5,11 @@ dv/sva/fbd_vector_checker.sv
 dv/sva/fbd_window_checker.sv
 dv/sva/fbd_pixel_checker.sv
 dv/sva/fbd_axis_checker.sv
+dv/sva/fbd_stream_out_checker.sv
 dv/sva/fbd_axil_checker.sv
 dv/sva/fbd_host_checker.sv
 dv/sva/fbd_stream_in_checker.sv
+dv/sva/fbd_stream_in_fifo_checker.sv
 dv/sva/fbd_dmem_checker.sv
 dv/sva/fbd_top_checker.sv
 dv/sva/fbd_axi_master_checker.sv

@@ -13,11 +13,13 @@ in_sources=(
   rtl/stream/fbd_stream_in.sv
   dv/sva/fbd_axis_checker.sv
   dv/sva/fbd_stream_in_checker.sv
+  dv/sva/fbd_stream_in_fifo_checker.sv
 )
 out_sources=(
   rtl/fbd_pkg.sv
   rtl/stream/fbd_stream_out.sv
   dv/sva/fbd_axis_checker.sv
+  dv/sva/fbd_stream_out_checker.sv
 )
 
 passed=0
