@@ -58,9 +58,11 @@ prove() {
 
 export -f prove
 export work limit
-printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -I{} bash -c 'prove "$1"' _ {} | tee "$work/results.txt"
+results=$(mktemp "$work/results.XXXXXX")
+printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -I{} bash -c 'prove "$1"' _ {} | tee "$results"
 
-passed=$(grep -c ": PASS (" "$work/results.txt")
+passed=$(grep -c ": PASS (" "$results")
+rm -f "$results"
 failed=$((${#proofs[@]} - passed))
 echo "formal: $passed passed, $failed failed"
 test "$failed" -eq 0
