@@ -88,17 +88,17 @@ module fbd_dma_buffer_checker
 endmodule
 
 bind fbd_dma_buffer fbd_dma_buffer_checker u_fbd_dma_buffer_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .clear    (clear),
-    .push     (push),
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .push(push),
     .push_data(push_data),
-    .reserve  (reserve),
-    .credit   (credit),
+    .reserve(reserve),
+    .credit(credit),
     .pop_valid(pop_valid),
     .pop_ready(pop_ready),
-    .pop_data (pop_data),
-    .full     (full),
+    .pop_data(pop_data),
+    .full(full),
     .held     (CREDIT_BITS'(write_pointer_q - read_pointer_q) + CREDIT_BITS'(read_data_valid_q) +
                CREDIT_BITS'(stage_count))
 );

@@ -2,26 +2,26 @@ module fbd_dma_reader_checker
   import fbd_pkg::*;
   import fbd_dma_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       control_reader_load,
-    input logic                       control_reader_enable,
-    input logic [    CREDIT_BITS-1:0] buffer_reader_credit,
-    input logic [     BURST_BITS-1:0] reader_buffer_reserve,
-    input logic                       reader_buffer_push,
-    input logic                       reader_control_idle,
-    input logic                       issue,
-    input logic [     BURST_BITS-1:0] burst,
-    input logic [AXI_ID_BITS-1:0]     m_axi_arid,
-    input logic [AXI_ADDR_BITS-1:0]   m_axi_araddr,
-    input logic [7:0]                 m_axi_arlen,
-    input logic [2:0]                 m_axi_arsize,
-    input logic [1:0]                 m_axi_arburst,
-    input logic                       m_axi_arvalid,
-    input logic                       m_axi_arready,
-    input logic                       m_axi_rlast,
-    input logic                       m_axi_rvalid,
-    input logic                       m_axi_rready
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     control_reader_load,
+    input logic                     control_reader_enable,
+    input logic [  CREDIT_BITS-1:0] buffer_reader_credit,
+    input logic [   BURST_BITS-1:0] reader_buffer_reserve,
+    input logic                     reader_buffer_push,
+    input logic                     reader_control_idle,
+    input logic                     issue,
+    input logic [   BURST_BITS-1:0] burst,
+    input logic [  AXI_ID_BITS-1:0] m_axi_arid,
+    input logic [AXI_ADDR_BITS-1:0] m_axi_araddr,
+    input logic [              7:0] m_axi_arlen,
+    input logic [              2:0] m_axi_arsize,
+    input logic [              1:0] m_axi_arburst,
+    input logic                     m_axi_arvalid,
+    input logic                     m_axi_arready,
+    input logic                     m_axi_rlast,
+    input logic                     m_axi_rvalid,
+    input logic                     m_axi_rready
 );
 
   localparam int unsigned QueueDepth = 8;
@@ -31,7 +31,7 @@ module fbd_dma_reader_checker
   // accepted bursts in order, and the beat reached in the oldest
   logic [QueueBits:0] queue_write_q;
   logic [QueueBits:0] queue_read_q;
-  logic [        3:0] queue_length_q[QueueDepth];
+  logic [        3:0] queue_length_q [QueueDepth];
   logic [        3:0] beat_q;
   logic [        3:0] head_length;
   logic [QueueBits:0] accepted;
@@ -99,9 +99,10 @@ module fbd_dma_reader_checker
 
   always_comb begin
     owed = (m_axi_arvalid ? TallyBits'(m_axi_arlen) + TallyBits'(1) : '0) - TallyBits'(beat_q);
-    for (int entry = 0; entry < QueueDepth; entry++) begin
-      if (QueueBits'(entry - int'(queue_read_q[QueueBits-1:0])) < QueueBits'(accepted)) begin
-        owed = owed + TallyBits'(queue_length_q[entry]) + TallyBits'(1);
+    for (int place = 0; place < QueueDepth; place++) begin
+      if ((QueueBits + 1)'(place) < accepted) begin
+        owed = owed + TallyBits'(queue_length_q[queue_read_q[QueueBits-1:0] + QueueBits'(place)]) +
+            TallyBits'(1);
       end
     end
   end
@@ -135,7 +136,11 @@ module fbd_dma_reader_checker
 
   assert_ar_held :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=>
-      m_axi_arvalid && $stable(m_axi_araddr) && $stable(m_axi_arlen));
+      m_axi_arvalid && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ));
 
   // idle only when nothing is offered or owed, and reservations within the credit
   assert_idle_when_drained :

@@ -13,11 +13,11 @@ module fbd_dma_writer_checker
     input logic                       writer_control_idle,
     input logic                       issue,
     input logic [     BURST_BITS-1:0] burst,
-    input logic [AXI_ID_BITS-1:0]     m_axi_awid,
-    input logic [AXI_ADDR_BITS-1:0]   m_axi_awaddr,
-    input logic [7:0]                 m_axi_awlen,
-    input logic [2:0]                 m_axi_awsize,
-    input logic [1:0]                 m_axi_awburst,
+    input logic [    AXI_ID_BITS-1:0] m_axi_awid,
+    input logic [  AXI_ADDR_BITS-1:0] m_axi_awaddr,
+    input logic [                7:0] m_axi_awlen,
+    input logic [                2:0] m_axi_awsize,
+    input logic [                1:0] m_axi_awburst,
     input logic                       m_axi_awvalid,
     input logic                       m_axi_awready,
     input logic [AXI_DATA_BITS/8-1:0] m_axi_wstrb,
@@ -35,7 +35,7 @@ module fbd_dma_writer_checker
   // accepted AWs waiting for W beats, then bursts waiting for B
   logic [QueueBits:0] queue_write_q;
   logic [QueueBits:0] queue_read_q;
-  logic [        3:0] queue_length_q     [QueueDepth];
+  logic [        3:0] queue_length_q      [QueueDepth];
   logic [        3:0] beat_q;
   logic [        3:0] head_length;
   logic [QueueBits:0] accepted;
@@ -105,9 +105,10 @@ module fbd_dma_writer_checker
 
   always_comb begin
     owed = (m_axi_awvalid ? TallyBits'(m_axi_awlen) + TallyBits'(1) : '0) - TallyBits'(beat_q);
-    for (int entry = 0; entry < QueueDepth; entry++) begin
-      if (QueueBits'(entry - int'(queue_read_q[QueueBits-1:0])) < QueueBits'(accepted)) begin
-        owed = owed + TallyBits'(queue_length_q[entry]) + TallyBits'(1);
+    for (int place = 0; place < QueueDepth; place++) begin
+      if ((QueueBits + 1)'(place) < accepted) begin
+        owed = owed + TallyBits'(queue_length_q[queue_read_q[QueueBits-1:0] + QueueBits'(place)]) +
+            TallyBits'(1);
       end
     end
   end
@@ -138,11 +139,19 @@ module fbd_dma_writer_checker
 
   assert_aw_held :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
-      m_axi_awvalid && $stable(m_axi_awaddr) && $stable(m_axi_awlen));
+      m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ));
 
   assert_w_held :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=>
-      m_axi_wvalid && $stable(m_axi_wstrb) && $stable(m_axi_wlast));
+      m_axi_wvalid && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ));
 
   // W beats only for accepted AWs, wlast on the last, strobes whole
   assert_w_after_aw :

@@ -1,16 +1,16 @@
 module fbd_stream_in_fifo_checker
   import fbd_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            keep,
-    input logic [           AXIS_BITS-1:0] s_axis_tdata,
-    input logic                            s_axis_tlast,
-    input logic                            s_axis_tuser,
-    input logic                            read,
-    input logic [           AXIS_BITS-1:0] read_data,
-    input logic                            head_last,
-    input logic                            head_user,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           keep,
+    input logic [          AXIS_BITS-1:0] s_axis_tdata,
+    input logic                           s_axis_tlast,
+    input logic                           s_axis_tuser,
+    input logic                           read,
+    input logic [          AXIS_BITS-1:0] read_data,
+    input logic                           head_last,
+    input logic                           head_user,
     input logic [$clog2(IN_FIFO_DEPTH):0] fifo_count
 );
 
@@ -23,11 +23,11 @@ module fbd_stream_in_fifo_checker
   } beat_t;
 
   // kept beats in order, checked against what the unpacker reads
-  beat_t                shadow_q        [IN_FIFO_DEPTH];
-  logic [AXIS_BITS-1:0] expected_data_q;
-  logic [IndexBits-1:0] shadow_write_q;
-  logic [IndexBits-1:0] shadow_read_q;
-  logic                 read_q;
+  beat_t                 shadow_q        [IN_FIFO_DEPTH];
+  logic  [AXIS_BITS-1:0] expected_data_q;
+  logic  [IndexBits-1:0] shadow_write_q;
+  logic  [IndexBits-1:0] shadow_read_q;
+  logic                  read_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -51,8 +51,9 @@ module fbd_stream_in_fifo_checker
   end
 
   assert_no_write_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      keep |-> fifo_count != ($clog2(IN_FIFO_DEPTH) + 1)'(IN_FIFO_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) keep |-> fifo_count != ($clog2(
+      IN_FIFO_DEPTH
+  ) + 1)'(IN_FIFO_DEPTH));
 
   assert_no_read_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n) read |-> fifo_count != '0);

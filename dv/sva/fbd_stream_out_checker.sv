@@ -3,19 +3,19 @@ module fbd_stream_out_checker
 #(
     parameter int unsigned LANES = LANES_DEFAULT
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       core_rst_n,
-    input logic                       push,
-    input logic [                1:0] flags,
-    input logic [LANES*LANE_BITS-1:0] vector,
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                core_rst_n,
+    input logic                                push,
+    input logic [                         1:0] flags,
+    input logic [         LANES*LANE_BITS-1:0] vector,
     input logic [$clog2(LANES / AXIS_LANES):0] push_beats,
-    input logic                       load,
-    input logic                       m_axis_tvalid,
-    input logic                       m_axis_tready,
-    input logic [      AXIS_BITS-1:0] m_axis_tdata,
-    input logic                       m_axis_tlast,
-    input logic                       m_axis_tuser
+    input logic                                load,
+    input logic                                m_axis_tvalid,
+    input logic                                m_axis_tready,
+    input logic [               AXIS_BITS-1:0] m_axis_tdata,
+    input logic                                m_axis_tlast,
+    input logic                                m_axis_tuser
 );
 
   localparam int unsigned VectorBeats = LANES / AXIS_LANES;
@@ -29,10 +29,10 @@ module fbd_stream_out_checker
   } beat_t;
 
   // beats in push order, checked against the output in load order
-  beat_t                shadow_q        [ShadowDepth];
-  beat_t                expected_q;
-  logic [ShadowBits-1:0] shadow_write_q;
-  logic [ShadowBits-1:0] shadow_read_q;
+  beat_t                  shadow_q       [ShadowDepth];
+  beat_t                  expected_q;
+  logic  [ShadowBits-1:0] shadow_write_q;
+  logic  [ShadowBits-1:0] shadow_read_q;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -51,7 +51,7 @@ module fbd_stream_out_checker
   always_ff @(posedge clk) begin
     for (int beat = 0; beat < VectorBeats; beat++) begin
       if (push && beat < int'(push_beats)) begin
-        shadow_q[shadow_write_q + ShadowBits'(beat)] <= '{
+        shadow_q[shadow_write_q+ShadowBits'(beat)] <= '{
             user: flags[1] && beat == 0,
             last: flags[0] && beat == int'(push_beats) - 1,
             data: vector[beat*AXIS_BITS+:AXIS_BITS]

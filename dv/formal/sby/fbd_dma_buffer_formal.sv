@@ -82,13 +82,13 @@ module fbd_dma_buffer_formal
       CREDIT_BITS'(u_buffer.read_data_valid_q) + CREDIT_BITS'(u_buffer.stage_count);
 
   // one beat picked at any push
-  logic [IndexBits:0] pushed_q;
-  logic [IndexBits:0] popped_q;
-  logic               tracked_q;
-  logic [IndexBits:0] tracked_number_q;
+  logic [      IndexBits:0] pushed_q;
+  logic [      IndexBits:0] popped_q;
+  logic                     tracked_q;
+  logic [      IndexBits:0] tracked_number_q;
   logic [AXI_DATA_BITS-1:0] tracked_data_q;
-  logic               tracked_pop;
-  logic               tracked_push;
+  logic                     tracked_pop;
+  logic                     tracked_push;
 
   assign tracked_pop = tracked_q && taken && popped_q == tracked_number_q;
   assign tracked_push = filled && pick && !tracked_q &&

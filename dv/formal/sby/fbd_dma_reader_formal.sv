@@ -20,18 +20,18 @@ module fbd_dma_reader_formal
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueBits = $clog2(QueueDepth);
 
-  logic [     BURST_BITS-1:0] reader_buffer_reserve;
-  logic                       reader_buffer_push;
-  logic                       reader_control_error;
-  logic [  AXI_ADDR_BITS-1:0] reader_control_error_address;
-  logic                       reader_control_idle;
-  logic [    AXI_ID_BITS-1:0] m_axi_arid;
-  logic [  AXI_ADDR_BITS-1:0] m_axi_araddr;
-  logic [                7:0] m_axi_arlen;
-  logic [                2:0] m_axi_arsize;
-  logic [                1:0] m_axi_arburst;
-  logic                       m_axi_arvalid;
-  logic                       m_axi_rready;
+  logic [   BURST_BITS-1:0] reader_buffer_reserve;
+  logic                     reader_buffer_push;
+  logic                     reader_control_error;
+  logic [AXI_ADDR_BITS-1:0] reader_control_error_address;
+  logic                     reader_control_idle;
+  logic [  AXI_ID_BITS-1:0] m_axi_arid;
+  logic [AXI_ADDR_BITS-1:0] m_axi_araddr;
+  logic [              7:0] m_axi_arlen;
+  logic [              2:0] m_axi_arsize;
+  logic [              1:0] m_axi_arburst;
+  logic                     m_axi_arvalid;
+  logic                     m_axi_rready;
 
   fbd_dma_reader u_reader (
       .clk                         (clk),
@@ -71,16 +71,16 @@ module fbd_dma_reader_formal
   end
 
   // system memory slave, one queue entry per accepted AR
-  logic [ QueueBits:0] queue_write_q;
-  logic [ QueueBits:0] queue_read_q;
-  logic [          3:0] queue_length_q[QueueDepth];
-  logic [          3:0] beat_q;
-  logic [          3:0] head_length;
-  logic [ QueueBits:0] accepted;
-  logic                 address_accept;
-  logic                 issue;
-  logic                 beat;
-  logic                 burst_last;
+  logic [QueueBits:0] queue_write_q;
+  logic [QueueBits:0] queue_read_q;
+  logic [        3:0] queue_length_q [QueueDepth];
+  logic [        3:0] beat_q;
+  logic [        3:0] head_length;
+  logic [QueueBits:0] accepted;
+  logic               address_accept;
+  logic               issue;
+  logic               beat;
+  logic               burst_last;
 
   assign address_accept = m_axi_arvalid && m_axi_arready;
   assign issue = u_reader.issue;

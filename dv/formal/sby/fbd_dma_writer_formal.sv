@@ -88,7 +88,7 @@ module fbd_dma_writer_formal
   // system memory slave: accepted AWs waiting for W beats, then bursts waiting for B
   logic [QueueBits:0] queue_write_q;
   logic [QueueBits:0] queue_read_q;
-  logic [        3:0] queue_length_q[QueueDepth];
+  logic [        3:0] queue_length_q      [QueueDepth];
   logic [        3:0] beat_q;
   logic [        3:0] head_length;
   logic [QueueBits:0] accepted;
@@ -204,7 +204,7 @@ module fbd_dma_writer_formal
 
   assign wlast_offered = m_axi_wvalid && m_axi_wlast;
 
-  assign outstanding = 5'(accepted) + 5'(awaiting_response_q) + 5'(m_axi_awvalid);
+  assign outstanding   = 5'(accepted) + 5'(awaiting_response_q) + 5'(m_axi_awvalid);
 
   always_ff @(posedge clk) begin
     if (rst_n) begin

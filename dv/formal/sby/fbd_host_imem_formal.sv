@@ -103,12 +103,12 @@ module fbd_host_imem_formal
   end
 
   // the words staged by the host since reset
-  logic [AXIL_DATA_BITS-1:0] staged_q      [StagedWords];
+  logic [AXIL_DATA_BITS-1:0] staged_q       [StagedWords];
   logic [   StagedWords-1:0] staged_known_q;
   logic [               1:0] word;
   logic                      stage;
 
-  assign word  = slave_imem_word_address[1:0];
+  assign word = slave_imem_word_address[1:0];
   assign stage = slave_imem_valid && slave_imem_write && word != 2'd3 && imem_slave_done &&
       !imem_slave_error;
 

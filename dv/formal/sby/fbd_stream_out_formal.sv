@@ -108,9 +108,11 @@ module fbd_stream_out_formal
   always_ff @(posedge clk) begin
     if (tracked_push) begin
       tracked_number_q <= u_stream_out.write_pointer_q + CountBits'(pick_offset);
-      tracked_data_q   <= vector_lsu_rdata_e[pick_offset[$clog2(VectorBeats)-1:0]*AXIS_BITS+:AXIS_BITS];
+      tracked_data_q <= vector_lsu_rdata_e[pick_offset[$clog2(
+          VectorBeats
+      )-1:0]*AXIS_BITS+:AXIS_BITS];
       tracked_last_q   <= scalar_stream_out_flags_e[0] && CountBits'(pick_offset) == push_beats - 1'b1;
-      tracked_user_q   <= scalar_stream_out_flags_e[1] && pick_offset == '0;
+      tracked_user_q <= scalar_stream_out_flags_e[1] && pick_offset == '0;
     end
   end
 

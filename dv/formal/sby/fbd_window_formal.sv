@@ -5,13 +5,13 @@ module fbd_window_formal
     parameter int WIN_ROWS = 3,
     parameter int MAX_LINE = 64
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       scalar_core_stall,
-    input logic                       scalar_window_adv_e,
-    input adv_mode_e                  scalar_window_adv_mode_e,
-    input logic [LANES*LANE_BITS-1:0] vector_lsu_rdata_e,
-    input logic [               13:0] host_window_line_width
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            scalar_core_stall,
+    input logic                            scalar_window_adv_e,
+    input adv_mode_e                       scalar_window_adv_mode_e,
+    input logic      [LANES*LANE_BITS-1:0] vector_lsu_rdata_e,
+    input logic      [               13:0] host_window_line_width
 );
 
   localparam int Buffers = WIN_ROWS - 1;
@@ -21,7 +21,7 @@ module fbd_window_formal
   localparam int BufferBits = $clog2(Buffers);
   localparam int CountBits = $clog2(MAX_LINE / LANES + 1);
 
-  logic                                                  window_scalar_adv_ready;
+  logic                                             window_scalar_adv_ready;
   logic [WIN_ROWS*(LANES+WIN_ROWS-1)*LANE_BITS-1:0] window_vector_cells;
 
   fbd_window #(
