@@ -8,6 +8,8 @@ dv/sva/fbd_axis_checker.sv
 dv/sva/fbd_stream_out_checker.sv
 dv/sva/fbd_axil_checker.sv
 dv/sva/fbd_host_checker.sv
+dv/sva/fbd_host_imem_checker.sv
+dv/sva/fbd_host_gamma_checker.sv
 dv/sva/fbd_stream_in_checker.sv
 dv/sva/fbd_stream_in_fifo_checker.sv
 dv/sva/fbd_dmem_checker.sv

@@ -13,6 +13,8 @@ sources=(
   rtl/host/fbd_host.sv
   dv/sva/fbd_axil_checker.sv
   dv/sva/fbd_host_checker.sv
+  dv/sva/fbd_host_imem_checker.sv
+  dv/sva/fbd_host_gamma_checker.sv
 )
 
 passed=0
