@@ -36,7 +36,7 @@ project exercises the row today.
      - A request held only by the table keeps its round-robin place, and waiting requests are age-ordered per
        word.
      - arbiter testbench (spin pattern with the DMA port streaming, maximum waits recorded against the bounds),
-       bound proof on the arbiter (``formal_dmem``), both Murphi models (``make model``)
+       bound proof on the arbiter (``make formal``), both Murphi models (``make model``)
    * - R4
      - 32-bit banks made a vector take two bank cycles, 21 cycles per vector.
      - critical

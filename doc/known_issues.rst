@@ -122,3 +122,12 @@ Weaknesses
    * - Power flow size
      - The activity mapping of ``make power`` (``tools/power_activity.py``) is about 400 lines, large for a
        script around standard tools, because it maps RTL register names onto the netlist's flattened names.
+   * - Assumptions of the formal proofs
+     - The staging buffer proof assumes that the target stage reserves before it pushes, and the reader and
+       writer proofs assume that a command reaches them only when idle. No proof covers these, and they are
+       checked only as assertions in the unit and top-level tests (``fbd_dma_buffer_checker``,
+       ``fbd_dma_reader_checker``, ``fbd_dma_writer_checker``).
+   * - Faults seen only as undecided proofs
+     - Planted faults in the staging buffer's credits and read launch, the writer's buffered-beat check and the
+       input FIFO's ready flag make their k-induction proofs end undecided, not with a counterexample within the
+       induction depth. ``make formal`` fails on them, but gives no trace to debug from.

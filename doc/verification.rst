@@ -173,15 +173,224 @@ and is reported, and it is listed in :doc:`known_issues` with its reason. ``make
 ``-Wall`` and slang on every build configuration above. ``make elab`` runs the synthesis tool's checks for
 latches, combinational loops and undriven or multiply driven nets.
 
-The split-phase arbiter's ownership and bound proofs (``formal_dmem``) run as part of ``make test``, on one clock
-with the clock gates held open, and the same properties run as concurrent assertions in the arbiter testbench
-under both simulators (``unit_dmem``, ``simulator_dmem``).
+The formal proofs run in ``make formal``, described in the next section.
 
 ``make coverage`` builds the unit testbenches and the top-level harness with Verilator's line coverage, runs the
 set in ``dv/coverage/tests.txt``, and fails when lines or branches of any unit fall below 90% after the written
 exclusions in ``dv/coverage/exclusions.txt``. ``make mutants-ci`` first runs each unit's testbench without a
 mutant, then every row of the mutant table against its testbench, and fails on a survivor that has neither a
-waiver nor an equivalence proof. CI runs ``make lint elab test coverage mutants-ci``.
+waiver nor an equivalence proof. CI runs ``make lint elab test coverage mutants-ci formal``.
 
 ``make refline`` measures the reference line program. ``make model`` runs the two Murphi models of the arbiter,
 and ``make synth`` and ``make power`` run synthesis, timing and power, all outside CI.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on every task of every ``.sby`` file in ``dv/formal/sby``, four at a time, and
+prints one line per proof with its result, engine and depth. A proof passes only when SymbiYosys reports
+``PASS``. An error, a counterexample, an undecided result or the time limit of 600 s per proof fails the run.
+Each wrapper (``*_formal.sv``) drives the unit's inputs freely under the assumptions listed below, keeps its own
+counters and models in auxiliary state, and states the properties as immediate assertions. Every design is
+proved on one clock, with ``fbd_clock_gate`` replaced by an open gate, and with reset in the first cycle only.
+Where a proof follows one word through a memory, the RAM is replaced by a model that stores one row chosen by the
+solver and returns free data for every other row, and the word is picked at a push to that row. The files that a
+wrapper reads are listed in its ``.f`` file. The shadow-write proof cuts the outputs of the AXI4-Lite slave and
+the register block inside ``fbd_host``, so the host side of the merge is driven freely.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 16 22
+
+   * - Proof
+     - Property
+     - Size
+     - Engine and depth
+   * - ``fifo_order``
+     - ``fbd_fifo``: every word leaves at its own turn, unchanged
+     - ``DEPTH`` 4, ``WIDTH`` 4
+     - abc pdr, unbounded
+   * - ``fifo_occupancy``
+     - ``fbd_fifo``: the count is pushes less pops, no push when full, no pop when empty
+     - ``DEPTH`` 4, ``WIDTH`` 4
+     - abc pdr, unbounded
+   * - ``dma_buffer_credit_order``
+     - staging buffer: credits, held beats and reserved empty slots add up to 64, credits never exceed 64, a push
+       never meets a full buffer, every beat leaves at its own turn, unchanged
+     - full size (64 beats)
+     - k-induction (yices), depth 4
+   * - ``dma_reader_bursts``
+     - at most four reads outstanding, bursts of at most 16 beats that never cross 4 KB, AR held until
+       accepted, idle (and so the end of a drain) exactly when no burst is offered or owes a beat, reservations
+       within the credit and equal to the burst, a push only on an R beat
+     - full size
+     - abc pdr, unbounded
+   * - ``dma_writer_address``
+     - at most four writes outstanding, bursts of at most 16 beats that never cross 4 KB, AW held until
+       accepted
+     - full size
+     - abc pdr, unbounded
+   * - ``dma_writer_buffered``
+     - every AW covers beats already pushed into the buffer
+     - full size
+     - k-induction (yices), depth 4
+   * - ``dma_writer_data``
+     - W beats only for accepted AWs, held, ``wlast`` on the last beat, strobes all ones or all zero, no pop
+       during a discard, idle (and so the end of a drain) only when every accepted AW has sent all its W beats and
+       had its B response
+     - full size
+     - abc pdr, unbounded
+   * - ``host_imem_merge``
+     - instruction memory port: one grant per cycle, every grant lands in the next cycle once with its own
+       address and data, a DMA write and a host access are each taken in the cycle they ask or the next
+     - full size
+     - abc pdr, unbounded
+   * - ``host_gamma_merge``
+     - shadow-write register: one write accepted per cycle and only when the register is free, every accepted
+       write reaches the table unit once with its own address and data, the host access is done when its own
+       write is taken, a writer passed over once is taken at the next cycle the register is free
+     - full size
+     - abc pdr, unbounded
+   * - ``window_read_once_l16``, ``window_read_once_l32``
+     - every macro row of every line buffer is read at most once between two ends of pass, and once in every pass
+       that is not a first-line pass and covers it
+     - ``LANES`` 16 and 32, ``WIN_ROWS`` 3, four words a line
+     - abc pdr, unbounded
+   * - ``stream_in_order_l16``
+     - input FIFO: no write when full, no read when empty, every kept beat read once at its own turn with its
+       data, ``tlast`` and ``tuser``
+     - ``LANES`` 16 (64 beats)
+     - k-induction (yices), depth 4
+   * - ``stream_out_order_l16``, ``stream_out_order_l32``
+     - output FIFO: no push without room for the whole vector, no load from an empty FIFO, every beat leaves once
+       at its own turn with its data, ``tlast`` and ``tuser``, across core soft resets
+     - ``LANES`` 16 and 32
+     - k-induction (yices), depth 4
+   * - ``dmem_ownership_l16``, ``dmem_ownership_l32``
+     - nothing touches a word between the two phases of an atomic
+     - reduced address space, ``LANES`` 16 and 32
+     - abc pdr, unbounded
+   * - ``dmem_bound_l16``, ``dmem_bound_l32``
+     - every request completes within its bound
+     - reduced address space, ``LANES`` 16 and 32
+     - abc pdr, unbounded
+
+The instruction memory port and the shadow-write register are shared by the host and the DMA engine, which take
+turns. A writer waiting for the instruction memory port is taken at most one cycle after it first asks. A writer
+waiting for the shadow-write register is taken at most one cycle after the first cycle in which the register was
+free and it asked, so it waits at most one write of the other plus the cycles in which the table unit holds the
+register.
+
+The window is proved at the smallest sizes where its read schedule can go wrong. At 16 lanes a word is one
+macro row and the read of the next word goes first. At 32 lanes a word is two macro rows and the writes go first.
+A line of four words has a first, a middle and a last word, and the line width is free, so the last word may be
+partial. Every line buffer is read at one address in one cycle, so three window rows (two buffers) show every
+read that five or seven rows show.
+
+The proofs assume what the neighbouring units guarantee:
+
+* the staging buffer is given at most 16 reserved beats at a time, within its credit, and a push only into a
+  reserved slot (the reader proof shows this for the read side, and ``fbd_dma_buffer_checker`` checks it in
+  simulation for both sides)
+* the DMA reader and writer are given a command only when idle and not enabled, and see AXI4 responses only for
+  accepted bursts, with ``rlast`` on the last beat and B only after the last W beat
+* the writer is offered a buffered beat only when one has been pushed, and no more pushes than the command's
+  beats
+* the host holds an instruction memory or shadow access unchanged until it is done, and the DMA engine holds its
+  write until it is taken
+* the stream core pushes only when the output FIFO is ready and never in its own reset
+* the window sees an advance only when it is ready, and a pass never starts in the reserved mode
+
+The same properties are written as concurrent assertions in the bound checkers, so that they also hold in every
+unit and top-level test. The checkers follow every word with a shadow copy instead of one picked word, and check
+the assumptions on neighbouring units as assertions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proofs
+     - Checker
+   * - ``fifo_*``
+     - ``fbd_fifo_checker``
+   * - ``dma_buffer_*``
+     - ``fbd_dma_buffer_checker``
+   * - ``dma_reader_*``
+     - ``fbd_dma_reader_checker``
+   * - ``dma_writer_*``
+     - ``fbd_dma_writer_checker``
+   * - ``host_imem_merge``
+     - ``fbd_host_imem_checker``
+   * - ``host_gamma_merge``
+     - ``fbd_host_gamma_checker``
+   * - ``window_*``
+     - ``fbd_window_checker``
+   * - ``stream_in_*``
+     - ``fbd_stream_in_fifo_checker``
+   * - ``stream_out_*``
+     - ``fbd_axis_checker``, ``fbd_stream_out_checker``
+   * - ``dmem_*``
+     - ``fbd_dmem_checker``
+
+The run of ``make formal`` below proved all 18 tasks and took 514 s of wall time with four proofs at a time, on
+a machine shared with other jobs (load average near 40 on eight cores). The times are wall times under that load.
+
+.. list-table:: Results of ``make formal``
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Time (s)
+   * - ``fifo_order``
+     - proved
+     - 13
+   * - ``fifo_occupancy``
+     - proved
+     - 10
+   * - ``dma_buffer_credit_order``
+     - proved
+     - 102
+   * - ``dma_reader_bursts``
+     - proved
+     - 23
+   * - ``dma_writer_address``
+     - proved
+     - 15
+   * - ``dma_writer_buffered``
+     - proved
+     - 10
+   * - ``dma_writer_data``
+     - proved
+     - 246
+   * - ``host_imem_merge``
+     - proved
+     - 40
+   * - ``host_gamma_merge``
+     - proved
+     - 217
+   * - ``window_read_once_l16``
+     - proved
+     - 14
+   * - ``window_read_once_l32``
+     - proved
+     - 26
+   * - ``stream_in_order_l16``
+     - proved
+     - 36
+   * - ``stream_out_order_l16``
+     - proved
+     - 107
+   * - ``stream_out_order_l32``
+     - proved
+     - 172
+   * - ``dmem_ownership_l16``
+     - proved
+     - 92
+   * - ``dmem_ownership_l32``
+     - proved
+     - 84
+   * - ``dmem_bound_l16``
+     - proved
+     - 215
+   * - ``dmem_bound_l32``
+     - proved
+     - 298
