@@ -79,7 +79,7 @@ module fbd_dma_writer_checker
     end
   end
 
-  // beats issued, sent, pushed and popped since the command
+  // beats issued, sent and pushed since the command
   logic [TallyBits-1:0] issued_q;
   logic [TallyBits-1:0] sent_q;
   logic [TallyBits-1:0] pushed_q;

@@ -113,7 +113,7 @@ module fbd_dma_reader_formal
     end
   end
 
-  // R beats only for accepted bursts, rlast on the last; the command comes from an idle reader
+  // slave and command rules
   always_comb begin
     if (rst_n) begin
       assume (!m_axi_rvalid || accepted != '0);

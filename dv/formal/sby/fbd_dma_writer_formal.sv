@@ -159,8 +159,7 @@ module fbd_dma_writer_formal
     end
   end
 
-  // B only for a burst whose W beats are done; the buffer shows a beat only when it holds one;
-  // the command comes from an idle writer; the target stage pushes no more beats than the command
+  // slave, buffer and command rules
   always_comb begin
     if (rst_n) begin
 `ifdef FORMAL_DATA

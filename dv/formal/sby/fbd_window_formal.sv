@@ -95,8 +95,8 @@ module fbd_window_formal
     end
   end
 
-  // reads of one macro row of one buffer since the last end of pass; the registers have no
-  // reset and keep their value, so the solver chooses the row once
+  // Reads of one macro row of one buffer since the last end of pass. The row registers have no
+  // reset and keep their value, so the solver chooses the row once.
   logic [AddressBits-1:0] tracked_address;
   logic [ BufferBits-1:0] tracked_buffer;
   logic                   tracked_read;
