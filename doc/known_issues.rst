@@ -123,9 +123,9 @@ Weaknesses
      - The activity mapping of ``make power`` (``tools/power_activity.py``) is about 400 lines, large for a
        script around standard tools, because it maps RTL register names onto the netlist's flattened names.
    * - Assumptions of the formal proofs
-     - The staging buffer proof assumes that the target stage reserves before it pushes, and the reader and
-       writer proofs assume that a command reaches them only when idle. No proof covers these, and they are
-       checked only as assertions in the unit and top-level tests (``fbd_dma_buffer_checker``,
+     - The staging buffer proof assumes that the reader and the target stage push only into reserved slots, and
+       the reader and writer proofs assume that a command reaches them only when idle. No proof covers these, and
+       they are checked only as assertions in the unit and top-level tests (``fbd_dma_buffer_checker``,
        ``fbd_dma_reader_checker``, ``fbd_dma_writer_checker``).
    * - Faults seen only as undecided proofs
      - Planted faults in the staging buffer's credits and read launch, the writer's buffered-beat check and the

@@ -290,8 +290,8 @@ read that five or seven rows show.
 The proofs assume what the neighbouring units guarantee:
 
 * the staging buffer is given at most 16 reserved beats at a time, within its credit, and a push only into a
-  reserved slot (the reader proof shows this for the read side, and ``fbd_dma_buffer_checker`` checks it in
-  simulation for both sides)
+  reserved slot (the reader proof covers the credit on the read side, and ``fbd_dma_buffer_checker`` checks all
+  three in simulation)
 * the DMA reader and writer are given a command only when idle and not enabled, and see AXI4 responses only for
   accepted bursts, with ``rlast`` on the last beat and B only after the last W beat
 * the writer is offered a buffered beat only when one has been pushed, and no more pushes than the command's

@@ -66,7 +66,7 @@ module fbd_dma_buffer_formal
   end
 
   // The reader and the target stage reserve at most one burst within the credit, and push only
-  // into a reserved slot. The reader proof shows the first and last for the read side.
+  // into a reserved slot. The reader proof covers the credit, and the checkers cover the rest.
   always_comb begin
     if (rst_n) begin
       assume (reserve <= BURST_BITS'(DMA_MAX_BURST));
