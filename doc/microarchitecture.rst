@@ -499,6 +499,10 @@ written in the next, and every shadow write, from the host or the DMA engine, pa
      - out
      - 1, 10, 32
      - shadow write register, held until ``pixel_host_gamma_ready``
+   * - ``host_pixel_gamma_zero_wdata``
+     - out
+     - 16
+     - zero value register, loaded with the host's zero-value writes only
    * - ``pixel_host_gamma_ready``
      - in
      - 1

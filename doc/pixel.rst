@@ -306,6 +306,11 @@ logic. It adds these ports to those of :doc:`microarchitecture` (``pixel_vector_
      - 1, 10, 32
      - shadow write, held until ready; address [9] selects ``GAMMA_ZERO[address[1:0]]``, else
        ``{t, s}`` in [8:0]
+   * - ``host_pixel_gamma_zero_wdata``
+     - in
+     - 16
+     - the zero value of a shadow write with address [9] set, from a register of its own, because
+       ``host_pixel_gamma_wdata`` also drives the data pins of every table macro
    * - ``pixel_host_gamma_ready``
      - out
      - 1

@@ -111,6 +111,7 @@ module fbd_top
   logic host_pixel_gamma_write;
   logic [GAMMA_HOST_ADDR_BITS-1:0] host_pixel_gamma_address;
   logic [31:0] host_pixel_gamma_wdata;
+  logic [LANE_BITS-1:0] host_pixel_gamma_zero_wdata;
   logic pixel_host_gamma_ready;
   logic host_pixel_gamma_arm_write;
   logic host_pixel_gamma_arm;
@@ -293,6 +294,7 @@ module fbd_top
       .host_pixel_gamma_write      (host_pixel_gamma_write),
       .host_pixel_gamma_address    (host_pixel_gamma_address),
       .host_pixel_gamma_wdata      (host_pixel_gamma_wdata),
+      .host_pixel_gamma_zero_wdata (host_pixel_gamma_zero_wdata),
       .pixel_host_gamma_ready      (pixel_host_gamma_ready),
       .host_pixel_gamma_arm_write  (host_pixel_gamma_arm_write),
       .host_pixel_gamma_arm        (host_pixel_gamma_arm),
@@ -382,6 +384,7 @@ module fbd_top
       .host_pixel_gamma_write          (host_pixel_gamma_write),
       .host_pixel_gamma_address        (host_pixel_gamma_address),
       .host_pixel_gamma_wdata          (host_pixel_gamma_wdata),
+      .host_pixel_gamma_zero_wdata     (host_pixel_gamma_zero_wdata),
       .pixel_host_gamma_ready          (pixel_host_gamma_ready),
       .host_pixel_gamma_arm_write      (host_pixel_gamma_arm_write),
       .host_pixel_gamma_arm            (host_pixel_gamma_arm),

@@ -32,6 +32,7 @@ module fbd_pixel_checker
     input logic                            host_pixel_gamma_write,
     input logic [GAMMA_HOST_ADDR_BITS-1:0] host_pixel_gamma_address,
     input logic [                    31:0] host_pixel_gamma_wdata,
+    input logic [           LANE_BITS-1:0] host_pixel_gamma_zero_wdata,
     input logic                            pixel_host_gamma_ready,
     input logic                            pixel_host_gamma_bank,
     input logic                            gamma_swap,
@@ -218,6 +219,8 @@ module fbd_pixel_checker
       host_pixel_gamma_address
   ) && $stable(
       host_pixel_gamma_wdata
+  ) && $stable(
+      host_pixel_gamma_zero_wdata
   ));
 
   assert_ready_low_after_swap :
@@ -251,6 +254,7 @@ bind fbd_pixel fbd_pixel_checker #(
     .host_pixel_gamma_write(host_pixel_gamma_write),
     .host_pixel_gamma_address(host_pixel_gamma_address),
     .host_pixel_gamma_wdata(host_pixel_gamma_wdata),
+    .host_pixel_gamma_zero_wdata(host_pixel_gamma_zero_wdata),
     .pixel_host_gamma_ready(pixel_host_gamma_ready),
     .pixel_host_gamma_bank(pixel_host_gamma_bank),
     .gamma_swap(u_gamma_tables.swap),

@@ -53,18 +53,19 @@ module fbd_host
     input  logic                   fetch_host_imem_rvalid,
     input  logic [BUNDLE_BITS-1:0] fetch_host_imem_rdata,
 
-    output logic        host_pixel_gamma_write,
-    output logic [ 9:0] host_pixel_gamma_address,
-    output logic [31:0] host_pixel_gamma_wdata,
-    input  logic        pixel_host_gamma_ready,
-    output logic        host_pixel_gamma_arm_write,
-    output logic        host_pixel_gamma_arm,
-    input  logic        pixel_host_gamma_armed,
-    input  logic        pixel_host_gamma_bank,
-    input  logic        pixel_host_gamma_swap,
-    output logic [31:0] host_pixel_chroma_down,
-    output logic [19:0] host_pixel_chroma_up,
-    output logic [13:0] host_pixel_line_width,
+    output logic                 host_pixel_gamma_write,
+    output logic [          9:0] host_pixel_gamma_address,
+    output logic [         31:0] host_pixel_gamma_wdata,
+    output logic [LANE_BITS-1:0] host_pixel_gamma_zero_wdata,
+    input  logic                 pixel_host_gamma_ready,
+    output logic                 host_pixel_gamma_arm_write,
+    output logic                 host_pixel_gamma_arm,
+    input  logic                 pixel_host_gamma_armed,
+    input  logic                 pixel_host_gamma_bank,
+    input  logic                 pixel_host_gamma_swap,
+    output logic [         31:0] host_pixel_chroma_down,
+    output logic [         19:0] host_pixel_chroma_up,
+    output logic [         13:0] host_pixel_line_width,
 
     input logic   [         11:0] scalar_host_csr_raddr,
     input logic                   scalar_host_csr_write,
@@ -146,6 +147,7 @@ module fbd_host
   logic                        gamma_dma_first_q;
   logic [                 9:0] gamma_address_q;
   logic [                31:0] gamma_wdata_q;
+  logic [       LANE_BITS-1:0] gamma_zero_wdata_q;
   logic                        gamma_stage_free;
   logic                        host_gamma_request;
   logic                        host_gamma_grant;
@@ -263,9 +265,18 @@ module fbd_host
     end
   end
 
-  assign host_pixel_gamma_write   = gamma_valid_q;
+  // The zero values have their own data register, because the shared one
+  // drives the data pins of every table macro.
+  always_ff @(posedge clk) begin
+    if (host_gamma_grant && !gamma_window_write) begin
+      gamma_zero_wdata_q <= slave_host_access_wdata[LANE_BITS-1:0];
+    end
+  end
+
+  assign host_pixel_gamma_write = gamma_valid_q;
   assign host_pixel_gamma_address = gamma_address_q;
-  assign host_pixel_gamma_wdata   = gamma_wdata_q;
+  assign host_pixel_gamma_wdata = gamma_wdata_q;
+  assign host_pixel_gamma_zero_wdata = gamma_zero_wdata_q;
 
   fbd_host_regs #(
       .LANES   (LANES),

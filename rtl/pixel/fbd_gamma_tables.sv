@@ -16,6 +16,7 @@ module fbd_gamma_tables
     input  logic                                                 host_pixel_gamma_write,
     input  logic [GAMMA_HOST_ADDR_BITS-1:0]                      host_pixel_gamma_address,
     input  logic [                    31:0]                      host_pixel_gamma_wdata,
+    input  logic [           LANE_BITS-1:0]                      host_pixel_gamma_zero_wdata,
     output logic                                                 pixel_host_gamma_ready,
     input  logic                                                 host_pixel_gamma_arm_write,
     input  logic                                                 host_pixel_gamma_arm,
@@ -82,7 +83,7 @@ module fbd_gamma_tables
   always_ff @(posedge clk) begin
     if (zero_write) begin
       zero_q[shadow_bank][host_pixel_gamma_address[GAMMA_TABLE_BITS-1:0]] <=
-          host_pixel_gamma_wdata[LANE_BITS-1:0];
+          host_pixel_gamma_zero_wdata;
     end
   end
 

@@ -1298,6 +1298,7 @@ class Bench {
     gamma_held_ = t->host_pixel_gamma_write && !gamma_ready_;
     held_address_ = t->host_pixel_gamma_address;
     held_data_ = t->host_pixel_gamma_wdata;
+    held_zero_ = t->host_pixel_gamma_zero_wdata;
     arm_write_ = t->host_pixel_gamma_arm_write;
     arm_value_ = t->host_pixel_gamma_arm;
     sample_dmem();
@@ -1524,6 +1525,9 @@ class Bench {
         result_.fail("gamma shadow write 0x%03x 0x%08x, expected 0x%03x 0x%08x", held_address_, held_data_,
                      step.shadow_write.address, step.shadow_write.data);
       }
+      if ((step.shadow_write.address & 0x200) && held_zero_ != (step.shadow_write.data & 0xffff)) {
+        result_.fail("gamma zero value 0x%04x, expected 0x%04x", held_zero_, step.shadow_write.data & 0xffff);
+      }
       shadow_writes_++;
     } else if (shadow_taken_) {
       // the host's own write is taken in the cycle before bvalid rises, any other is the dma's
@@ -1616,6 +1620,7 @@ class Bench {
   bool gamma_held_ = false;
   uint32_t held_address_ = 0;
   uint32_t held_data_ = 0;
+  uint32_t held_zero_ = 0;
   bool arm_write_ = false;
   bool arm_value_ = false;
   uint64_t shadow_writes_ = 0;

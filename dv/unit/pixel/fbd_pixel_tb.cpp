@@ -218,6 +218,7 @@ class Bench {
     top_->host_pixel_gamma_write = in.host_write;
     top_->host_pixel_gamma_address = in.host_address;
     top_->host_pixel_gamma_wdata = in.host_data;
+    top_->host_pixel_gamma_zero_wdata = in.host_data & 0xffff;
     top_->host_pixel_gamma_arm_write = in.arm_write;
     top_->host_pixel_gamma_arm = in.arm_value;
     top_->host_pixel_chroma_down = down_.encode();
