@@ -103,9 +103,6 @@ Weaknesses
    * - Drain end
      - A DMA drain ends one cycle after its last response, because the engine's busy and drain flags are
        registered. The DMA chapter states the cycle.
-   * - Host register file size
-     - ``fbd_host_regs.sv`` holds about 600 lines of logic with the DMA channel, at the size where a module is
-       split.
    * - Mutants
      - ``make mutants-ci`` runs in CI. Row 38 is proved equivalent by eqy (``sat``, induction depth 5), and
        rows 6 and 32 survive under their written waivers, because each changes only a reset value that the

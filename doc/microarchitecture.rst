@@ -423,7 +423,8 @@ write with ``wstrb[0]`` low sends no arm write) and holds a shadow write until `
 ~~~~~~~~~~~~
 
 Signals ``s_axil_*`` and ``irq`` are as at the top. ``fbd_host`` uses ``system_rst_n`` and holds the AXI4-Lite
-slave (``fbd_axil_slave``), the control registers (``fbd_host_regs``), the instruction memory window
+slave (``fbd_axil_slave``), the control registers (``fbd_host_regs``, with the control and status registers in
+``fbd_host_ctrl_regs`` and the DMA channel registers in ``fbd_host_dma_regs``), the instruction memory window
 (``fbd_host_imem``) and the data-memory window (``fbd_host_dmem``). A register write is captured in one cycle and
 written in the next, and every shadow write, from the host or the DMA engine, passes through one register in
 ``fbd_host`` before the gamma tables.

@@ -44,6 +44,8 @@ rtl/dma/fbd_dma_writer.sv
 rtl/dma/fbd_dma_target.sv
 rtl/dma/fbd_dma.sv
 rtl/host/fbd_axil_slave.sv
+rtl/host/fbd_host_ctrl_regs.sv
+rtl/host/fbd_host_dma_regs.sv
 rtl/host/fbd_host_regs.sv
 rtl/host/fbd_host_imem.sv
 rtl/host/fbd_host_dmem.sv

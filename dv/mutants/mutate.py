@@ -45,7 +45,7 @@ UNITS = {
         "fbd_host",
         "dv/unit/host/lint_waivers.vlt",
         """rtl/host/fbd_axil_slave.sv rtl/host/fbd_host.sv rtl/host/fbd_host_imem.sv rtl/host/fbd_host_dmem.sv
-        rtl/host/fbd_host_regs.sv""",
+        rtl/host/fbd_host_regs.sv rtl/host/fbd_host_ctrl_regs.sv rtl/host/fbd_host_dma_regs.sv""",
     ),
     "pixel": (
         "fbd_pixel",

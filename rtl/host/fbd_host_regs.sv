@@ -143,20 +143,6 @@ module fbd_host_regs
   } register_state_t;
 
   // register state
-  logic                                  ctrl_core_reset_q;
-  logic                                  ctrl_dma_reset_q;
-  logic           [         PC_BITS-1:0] start_pc_q;
-  cause_e                                cause_q;
-  logic           [         PC_BITS-1:0] error_pc_q;
-  logic           [                31:0] cycle_low_q;
-  logic           [                31:0] cycle_high_q;
-  logic           [                31:0] cycle_high_latch_q;
-  logic                                  line_active_q;
-  logic           [                31:0] line_counter_q;
-  logic           [                31:0] line_cycles_q;
-  logic           [        IRQ_BITS-1:0] irq_status_q;
-  logic           [        IRQ_BITS-1:0] irq_enable_q;
-  logic           [      ERROR_BITS-1:0] error_status_q;
   logic           [                31:0] scratch_q;
   logic           [                 2:0] in_format_q;
   logic           [                13:0] line_width_q;
@@ -167,23 +153,31 @@ module fbd_host_regs
   logic           [                31:0] chroma_down_q;
   logic           [                19:0] chroma_up_q;
   logic           [                31:0] faa_addend_q;
-  coef_set_t                             coef_q              [COEF_SETS];
-  logic                                  run_q;
-  logic                                  halt_q;
-  logic                                  irq_q;
+  coef_set_t                             coef_q                     [COEF_SETS];
 
-  // dma channel state
-  logic           [   AXI_ADDR_BITS-1:0] dma_source_q;
-  logic           [   AXI_ADDR_BITS-1:0] dma_destination_q;
-  logic           [ DMA_LENGTH_BITS-1:0] dma_length_q;
-  dma_direction_e                        dma_direction_q;
-  logic                                  dma_start_q;
-  logic                                  dma_to_imem_q;
-  logic                                  dma_done_q;
-  logic                                  dma_error_q;
-  logic                                  dma_error_write_q;
-  dma_error_e                            dma_kind_q;
-  logic           [   AXI_ADDR_BITS-1:0] dma_error_address_q;
+  // control, status and dma channel
+  logic                                  ctrl_regs_core_reset;
+  logic                                  ctrl_regs_dma_reset;
+  cause_e                                ctrl_regs_cause;
+  logic           [         PC_BITS-1:0] ctrl_regs_error_pc;
+  logic           [                31:0] ctrl_regs_cycle_low;
+  logic           [                31:0] ctrl_regs_cycle_high;
+  logic           [                31:0] ctrl_regs_cycle_high_latch;
+  logic           [                31:0] ctrl_regs_line_cycles;
+  logic           [        IRQ_BITS-1:0] ctrl_regs_irq_status;
+  logic           [        IRQ_BITS-1:0] ctrl_regs_irq_enable;
+  logic           [      ERROR_BITS-1:0] ctrl_regs_error_status;
+  logic           [   AXI_ADDR_BITS-1:0] channel_regs_source;
+  logic           [   AXI_ADDR_BITS-1:0] channel_regs_destination;
+  logic           [ DMA_LENGTH_BITS-1:0] channel_regs_length;
+  dma_direction_e                        channel_regs_direction;
+  logic                                  channel_regs_busy;
+  logic                                  channel_regs_done;
+  logic                                  channel_regs_error;
+  logic                                  channel_regs_error_write;
+  dma_error_e                            channel_regs_error_kind;
+  logic           [   AXI_ADDR_BITS-1:0] channel_regs_error_address;
+  logic                                  channel_ctrl_imem_busy;
 
   // register write stage
   logic                                  write_apply_q;
@@ -202,21 +196,7 @@ module fbd_host_regs
   logic           [                11:0] host_word;
   logic           [                11:0] core_word;
   logic           [  AXIL_DATA_BITS-1:0] byte_mask;
-  logic           [  AXIL_DATA_BITS-1:0] host_ones;
-  logic           [  AXIL_DATA_BITS-1:0] ctrl_merged;
-  logic           [                 1:0] dma_direction_next;
   logic                                  core_in_reset;
-  logic                                  run_request;
-  logic                                  halt_request;
-  logic                                  run_fire;
-  logic                                  dma_busy;
-  logic                                  dma_imem_busy;
-  logic                                  dma_start_request;
-  logic                                  dma_start_fire;
-  logic                                  dma_ctrl_write;
-  logic                                  dma_failed;
-  logic           [        IRQ_BITS-1:0] irq_events;
-  logic           [      ERROR_BITS-1:0] error_events;
   logic                                  unused_bits;
 
   function automatic logic [AXIL_DATA_BITS-1:0] merge_bytes(
@@ -390,28 +370,28 @@ module fbd_host_regs
     return result;
   endfunction
 
-  assign core_in_reset = !core_rst_n || ctrl_core_reset_q;
+  assign core_in_reset = !core_rst_n || ctrl_regs_core_reset;
 
   register_state_t read_state;
 
-  assign read_state.ctrl_core_reset_q = ctrl_core_reset_q;
-  assign read_state.ctrl_dma_reset_q = ctrl_dma_reset_q;
+  assign read_state.ctrl_core_reset_q = ctrl_regs_core_reset;
+  assign read_state.ctrl_dma_reset_q = ctrl_regs_dma_reset;
   assign read_state.scalar_host_running = scalar_host_running;
   assign read_state.scalar_host_halted = scalar_host_halted;
   assign read_state.core_in_reset = core_in_reset;
-  assign read_state.dma_in_reset = ctrl_dma_reset_q || dma_host_draining;
+  assign read_state.dma_in_reset = ctrl_regs_dma_reset || dma_host_draining;
   assign read_state.scalar_host_waiting = scalar_host_waiting;
-  assign read_state.cause_q = cause_q;
-  assign read_state.start_pc_q = start_pc_q;
+  assign read_state.cause_q = ctrl_regs_cause;
+  assign read_state.start_pc_q = host_scalar_start_pc;
   assign read_state.scalar_host_pc = scalar_host_pc;
-  assign read_state.error_pc_q = error_pc_q;
-  assign read_state.cycle_low_q = cycle_low_q;
-  assign read_state.cycle_high_q = cycle_high_q;
-  assign read_state.cycle_high_latch_q = cycle_high_latch_q;
-  assign read_state.line_cycles_q = line_cycles_q;
-  assign read_state.irq_status_q = irq_status_q;
-  assign read_state.irq_enable_q = irq_enable_q;
-  assign read_state.error_status_q = error_status_q;
+  assign read_state.error_pc_q = ctrl_regs_error_pc;
+  assign read_state.cycle_low_q = ctrl_regs_cycle_low;
+  assign read_state.cycle_high_q = ctrl_regs_cycle_high;
+  assign read_state.cycle_high_latch_q = ctrl_regs_cycle_high_latch;
+  assign read_state.line_cycles_q = ctrl_regs_line_cycles;
+  assign read_state.irq_status_q = ctrl_regs_irq_status;
+  assign read_state.irq_enable_q = ctrl_regs_irq_enable;
+  assign read_state.error_status_q = ctrl_regs_error_status;
   assign read_state.scratch_q = scratch_q;
   assign read_state.in_format_q = in_format_q;
   assign read_state.line_width_q = line_width_q;
@@ -419,16 +399,16 @@ module fbd_host_regs
   assign read_state.out_width_q = out_width_q;
   assign read_state.mod_base_q = mod_base_q;
   assign read_state.mod_size_q = mod_size_q;
-  assign read_state.dma_source_q = dma_source_q;
-  assign read_state.dma_destination_q = dma_destination_q;
-  assign read_state.dma_length_q = dma_length_q;
-  assign read_state.dma_direction_q = dma_direction_q;
-  assign read_state.dma_status.error_write = dma_error_write_q;
-  assign read_state.dma_status.kind = dma_kind_q;
-  assign read_state.dma_status.error = dma_error_q;
-  assign read_state.dma_status.done = dma_done_q;
-  assign read_state.dma_status.busy = dma_busy;
-  assign read_state.dma_error_address_q = dma_error_address_q;
+  assign read_state.dma_source_q = channel_regs_source;
+  assign read_state.dma_destination_q = channel_regs_destination;
+  assign read_state.dma_length_q = channel_regs_length;
+  assign read_state.dma_direction_q = channel_regs_direction;
+  assign read_state.dma_status.error_write = channel_regs_error_write;
+  assign read_state.dma_status.kind = channel_regs_error_kind;
+  assign read_state.dma_status.error = channel_regs_error;
+  assign read_state.dma_status.done = channel_regs_done;
+  assign read_state.dma_status.busy = channel_regs_busy;
+  assign read_state.dma_error_address_q = channel_regs_error_address;
   assign read_state.gamma_armed = pixel_host_gamma_armed;
   assign read_state.gamma_bank = pixel_host_gamma_bank;
   assign read_state.chroma_down_q = chroma_down_q;
@@ -485,247 +465,79 @@ module fbd_host_regs
   end
 
   assign host_write = write_enable_q;
-  assign host_read = slave_regs_valid && !slave_regs_write;
-  assign host_word = {write_word_q, 2'b00};
-  assign core_word = {scalar_host_csr_waddr[11:2], 2'b00};
-  assign host_ones = write_data_q & byte_mask;
+  assign host_read  = slave_regs_valid && !slave_regs_write;
+  assign host_word  = {write_word_q, 2'b00};
+  assign core_word  = {scalar_host_csr_waddr[11:2], 2'b00};
 
-  // run, halt and the soft resets
-  assign ctrl_merged = merge_bytes(
-      32'({ctrl_dma_reset_q, ctrl_core_reset_q}) << CTRL_CORE_RESET, write_data_q, byte_mask
+  fbd_host_ctrl_regs u_ctrl (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .core_rst_n                (core_rst_n),
+      .regs_ctrl_write           (host_write),
+      .regs_ctrl_word            (host_word),
+      .regs_ctrl_wdata           (write_data_q),
+      .regs_ctrl_mask            (byte_mask),
+      .regs_ctrl_cycle_read      (host_read && {slave_regs_offset[11:2], 2'b00} == CSR_CYCLE_LO),
+      .ctrl_regs_core_reset      (ctrl_regs_core_reset),
+      .ctrl_regs_dma_reset       (ctrl_regs_dma_reset),
+      .ctrl_regs_cause           (ctrl_regs_cause),
+      .ctrl_regs_error_pc        (ctrl_regs_error_pc),
+      .ctrl_regs_cycle_low       (ctrl_regs_cycle_low),
+      .ctrl_regs_cycle_high      (ctrl_regs_cycle_high),
+      .ctrl_regs_cycle_high_latch(ctrl_regs_cycle_high_latch),
+      .ctrl_regs_line_cycles     (ctrl_regs_line_cycles),
+      .ctrl_regs_irq_status      (ctrl_regs_irq_status),
+      .ctrl_regs_irq_enable      (ctrl_regs_irq_enable),
+      .ctrl_regs_error_status    (ctrl_regs_error_status),
+      .imem_regs_access_error    (imem_regs_access_error),
+      .regs_imem_allowed         (regs_imem_allowed),
+      .channel_ctrl_imem_busy    (channel_ctrl_imem_busy),
+      .irq                       (irq),
+      .host_scalar_run           (host_scalar_run),
+      .host_scalar_halt          (host_scalar_halt),
+      .host_scalar_start_pc      (host_scalar_start_pc),
+      .scalar_host_halted        (scalar_host_halted),
+      .scalar_host_error         (scalar_host_error),
+      .scalar_host_cause         (scalar_host_cause),
+      .scalar_host_error_pc      (scalar_host_error_pc),
+      .scalar_host_halt_event    (scalar_host_halt_event),
+      .scalar_host_line_start    (scalar_host_line_start),
+      .scalar_host_line_stop     (scalar_host_line_stop),
+      .stream_in_host_line_short (stream_in_host_line_short),
+      .stream_in_host_line_long  (stream_in_host_line_long),
+      .pixel_host_gamma_swap     (pixel_host_gamma_swap),
+      .dma_host_finish           (dma_host_finish),
+      .dma_host_error_kind       (dma_host_result.kind)
   );
-  assign run_request = host_write && host_word == CSR_CTRL && host_ones[CTRL_RUN];
-  assign halt_request = host_write && host_word == CSR_CTRL && host_ones[CTRL_HALT];
-  assign run_fire = run_request && !halt_request && scalar_host_halted && core_rst_n &&
-      !ctrl_core_reset_q && !ctrl_merged[CTRL_CORE_RESET] && !dma_imem_busy;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_core_reset_q <= 1'b0;
-      ctrl_dma_reset_q  <= 1'b0;
-    end else if (host_write && host_word == CSR_CTRL) begin
-      ctrl_core_reset_q <= ctrl_merged[CTRL_CORE_RESET];
-      ctrl_dma_reset_q  <= ctrl_merged[CTRL_DMA_RESET];
-    end
-  end
+  fbd_host_dma_regs u_dma_channel (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .regs_channel_write        (host_write),
+      .regs_channel_word         (host_word),
+      .regs_channel_wdata        (write_data_q),
+      .regs_channel_mask         (byte_mask),
+      .ctrl_channel_dma_reset    (ctrl_regs_dma_reset),
+      .channel_regs_source       (channel_regs_source),
+      .channel_regs_destination  (channel_regs_destination),
+      .channel_regs_length       (channel_regs_length),
+      .channel_regs_direction    (channel_regs_direction),
+      .channel_regs_busy         (channel_regs_busy),
+      .channel_regs_done         (channel_regs_done),
+      .channel_regs_error        (channel_regs_error),
+      .channel_regs_error_write  (channel_regs_error_write),
+      .channel_regs_error_kind   (channel_regs_error_kind),
+      .channel_regs_error_address(channel_regs_error_address),
+      .channel_ctrl_imem_busy    (channel_ctrl_imem_busy),
+      .host_dma_start            (host_dma_start),
+      .host_dma_command          (host_dma_command),
+      .dma_host_busy             (dma_host_busy),
+      .dma_host_draining         (dma_host_draining),
+      .dma_host_finish           (dma_host_finish),
+      .dma_host_result           (dma_host_result)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_q  <= 1'b0;
-      halt_q <= 1'b0;
-    end else begin
-      run_q  <= run_fire;
-      halt_q <= halt_request;
-    end
-  end
-
-  // an instruction memory access is refused in the cycle of a run pulse,
-  // because the core may start fetching before it drops its halted status
-  assign regs_imem_allowed = scalar_host_halted && core_rst_n && !ctrl_core_reset_q && !run_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_pc_q <= '0;
-    end else if (host_write && host_word == CSR_START_PC) begin
-      start_pc_q <= PC_BITS'(merge_bytes(32'(start_pc_q), write_data_q, byte_mask));
-    end
-  end
-
-  // first error of a run
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cause_q <= CAUSE_NONE;
-      error_pc_q <= '0;
-    end else if (scalar_host_error) begin
-      cause_q <= scalar_host_cause;
-      error_pc_q <= scalar_host_error_pc;
-    end else if (run_fire) begin
-      cause_q <= CAUSE_NONE;
-      error_pc_q <= '0;
-    end
-  end
-
-  // cycle counter
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cycle_low_q <= '0;
-    end else begin
-      cycle_low_q <= cycle_low_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cycle_high_q <= '0;
-    end else if (&cycle_low_q) begin
-      cycle_high_q <= cycle_high_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cycle_high_latch_q <= '0;
-    end else if (host_read && {slave_regs_offset[11:2], 2'b00} == CSR_CYCLE_LO) begin
-      cycle_high_latch_q <= cycle_high_q;
-    end
-  end
-
-  // line cycle count, from the wfl release to the next stop
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_active_q  <= 1'b0;
-      line_counter_q <= '0;
-      line_cycles_q  <= '0;
-    end else begin
-      if (scalar_host_line_stop && line_active_q) begin
-        line_cycles_q <= line_counter_q;
-      end
-      if (scalar_host_line_start) begin
-        line_active_q  <= 1'b1;
-        line_counter_q <= 32'd1;
-      end else if (scalar_host_line_stop) begin
-        line_active_q <= 1'b0;
-      end else if (line_active_q) begin
-        line_counter_q <= line_counter_q + 1'b1;
-      end
-    end
-  end
-
-  // dma channel
-  // BUSY also covers the start pulse and the finish cycle, so that it reads 1
-  // until DONE or ERROR is set, whenever the engine drops its own flag.
-  assign dma_busy = dma_start_q || dma_host_busy || dma_host_finish;
-  assign dma_imem_busy = dma_to_imem_q && (dma_start_q || dma_host_busy);
-  assign dma_failed = dma_host_result.kind != DMA_ERROR_NONE;
-  assign dma_direction_next = 2'(merge_bytes(
-      32'(dma_direction_q) << DMA_CTRL_DIRECTION_LSB, write_data_q, byte_mask
-  ) >> DMA_CTRL_DIRECTION_LSB);
-  assign dma_start_request = host_write && host_word == CSR_DMA_CTRL && host_ones[DMA_CTRL_START];
-  assign dma_start_fire = dma_start_request && !dma_busy && !ctrl_dma_reset_q && !dma_host_draining;
-  assign dma_ctrl_write = host_write && host_word == CSR_DMA_CTRL &&
-      (!dma_start_request || dma_start_fire);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dma_source_q <= '0;
-      dma_destination_q <= '0;
-      dma_length_q <= '0;
-      dma_direction_q <= DMA_TO_IMEM;
-    end else begin
-      if (host_write && host_word == CSR_DMA_SRC) begin
-        dma_source_q <= merge_bytes(dma_source_q, write_data_q, byte_mask);
-      end
-      if (host_write && host_word == CSR_DMA_DST) begin
-        dma_destination_q <= merge_bytes(dma_destination_q, write_data_q, byte_mask);
-      end
-      if (host_write && host_word == CSR_DMA_LENGTH) begin
-        dma_length_q <= DMA_LENGTH_BITS'(merge_bytes(32'(dma_length_q), write_data_q, byte_mask));
-      end
-      if (dma_ctrl_write) begin
-        dma_direction_q <= dma_direction_e'(dma_direction_next);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dma_start_q   <= 1'b0;
-      dma_to_imem_q <= 1'b0;
-    end else begin
-      dma_start_q <= dma_start_fire;
-      if (dma_start_fire) begin
-        dma_to_imem_q <= dma_direction_next == DMA_TO_IMEM;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dma_done_q <= 1'b0;
-      dma_error_q <= 1'b0;
-      dma_error_write_q <= 1'b0;
-      dma_kind_q <= DMA_ERROR_NONE;
-      dma_error_address_q <= '0;
-    end else if (dma_start_fire) begin
-      dma_done_q <= 1'b0;
-      dma_error_q <= 1'b0;
-      dma_error_write_q <= 1'b0;
-      dma_kind_q <= DMA_ERROR_NONE;
-      dma_error_address_q <= '0;
-    end else if (dma_host_finish) begin
-      dma_done_q  <= !dma_failed;
-      dma_error_q <= dma_failed;
-      if (dma_failed) begin
-        dma_error_write_q <= dma_host_result.error_write;
-        dma_kind_q <= dma_host_result.kind;
-        dma_error_address_q <= dma_host_result.error_address;
-      end
-    end
-  end
-
-  // the start pulse carries the registers as they stand after the START write
-  assign host_dma_start = dma_start_q;
-  assign host_dma_command.source = dma_source_q;
-  assign host_dma_command.destination = dma_destination_q;
-  assign host_dma_command.length = dma_length_q;
-  assign host_dma_command.direction = dma_direction_q;
   assign host_dma_core_halted = regs_imem_allowed;
-
-  // interrupt and error status, an event wins over a clear
-  always_comb begin
-    irq_events = '0;
-    irq_events[IRQ_HALTED] = scalar_host_halt_event;
-    irq_events[IRQ_PROGRAM_ERROR] = scalar_host_error;
-    irq_events[IRQ_STREAM_ERROR] = stream_in_host_line_short || stream_in_host_line_long;
-    irq_events[IRQ_IMEM_ERROR] = imem_regs_access_error;
-    irq_events[IRQ_DMA_DONE] = dma_host_finish && !dma_failed;
-    irq_events[IRQ_DMA_ERROR] = dma_host_finish && dma_failed;
-    irq_events[IRQ_LINE] = scalar_host_line_start;
-    irq_events[IRQ_GAMMA_SWAP] = pixel_host_gamma_swap;
-
-    error_events = '0;
-    error_events[ERROR_LINE_SHORT] = stream_in_host_line_short;
-    error_events[ERROR_LINE_LONG] = stream_in_host_line_long;
-    error_events[ERROR_IMEM_WRITE] = imem_regs_access_error;
-    error_events[ERROR_DMA_RESPONSE] = dma_host_finish &&
-        dma_host_result.kind == DMA_ERROR_RESPONSE;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_status_q <= '0;
-    end else if (host_write && host_word == CSR_IRQ_STATUS) begin
-      irq_status_q <= (irq_status_q & ~host_ones[IRQ_BITS-1:0]) | irq_events;
-    end else if (irq_events != '0) begin
-      irq_status_q <= irq_status_q | irq_events;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      error_status_q <= '0;
-    end else if (host_write && host_word == CSR_ERROR_STATUS) begin
-      error_status_q <= (error_status_q & ~host_ones[ERROR_BITS-1:0]) | error_events;
-    end else if (error_events != '0) begin
-      error_status_q <= error_status_q | error_events;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_enable_q <= '0;
-    end else if (host_write && host_word == CSR_IRQ_ENABLE) begin
-      irq_enable_q <= IRQ_BITS'(merge_bytes(32'(irq_enable_q), write_data_q, byte_mask));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      irq_q <= 1'b0;
-    end else begin
-      irq_q <= |(irq_status_q & irq_enable_q);
-    end
-  end
 
   // stream formats, host only
   always_ff @(posedge clk or negedge rst_n) begin
@@ -848,13 +660,9 @@ module fbd_host_regs
   end
 
   // outputs to the core and streams
-  assign irq = irq_q;
-  assign host_core_reset = ctrl_core_reset_q;
-  assign host_dma_reset = ctrl_dma_reset_q;
+  assign host_core_reset = ctrl_regs_core_reset;
+  assign host_dma_reset = ctrl_regs_dma_reset;
   assign regs_dmem_faa_addend = faa_addend_q;
-  assign host_scalar_run = run_q;
-  assign host_scalar_halt = halt_q;
-  assign host_scalar_start_pc = start_pc_q;
   assign host_scalar_mod_base = 32'(mod_base_q);
   assign host_scalar_mod_size = 32'(mod_size_q);
   assign host_window_line_width = line_width_q;

@@ -898,8 +898,8 @@ class Bench {
 
   // starts the cycle counter near a carry, in the design and in the model
   void preset_cycle(uint64_t value) {
-    top_->rootp->fbd_host__DOT__u_regs__DOT__cycle_low_q = static_cast<uint32_t>(value);
-    top_->rootp->fbd_host__DOT__u_regs__DOT__cycle_high_q = static_cast<uint32_t>(value >> 32);
+    top_->rootp->fbd_host__DOT__u_regs__DOT__u_ctrl__DOT__cycle_low_q = static_cast<uint32_t>(value);
+    top_->rootp->fbd_host__DOT__u_regs__DOT__u_ctrl__DOT__cycle_high_q = static_cast<uint32_t>(value >> 32);
     // the design counts line cycles on its own, so an open line moves with the preset
     model_.line_start_cycle += value - model_.cycle;
     model_.cycle = value;

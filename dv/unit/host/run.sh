@@ -9,6 +9,8 @@ sources=(
   rtl/host/fbd_axil_slave.sv
   rtl/host/fbd_host_imem.sv
   rtl/host/fbd_host_dmem.sv
+  rtl/host/fbd_host_ctrl_regs.sv
+  rtl/host/fbd_host_dma_regs.sv
   rtl/host/fbd_host_regs.sv
   rtl/host/fbd_host.sv
   dv/sva/fbd_axil_checker.sv
