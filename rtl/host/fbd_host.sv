@@ -147,6 +147,8 @@ module fbd_host
   logic                        gamma_dma_first_q;
   logic [                 9:0] gamma_address_q;
   logic [                31:0] gamma_wdata_q;
+  logic [                31:0] gamma_table_wdata;
+  logic [                31:0] gamma_table_wdata_q;
   logic [       LANE_BITS-1:0] gamma_zero_wdata_q;
   logic                        gamma_stage_free;
   logic                        host_gamma_request;
@@ -265,8 +267,27 @@ module fbd_host
     end
   end
 
-  // The zero values have their own data register, because the shared one
-  // drives the data pins of every table macro.
+  // The table data pins load the data register heavily, so the value held for
+  // a waiting write is kept in gamma_wdata_q, and the register that drives the
+  // pins never reads itself back. It is cleared while the stage is empty.
+  always_comb begin
+    if (host_gamma_grant) begin
+      gamma_table_wdata = slave_host_access_wdata;
+    end else if (dma_gamma_grant) begin
+      gamma_table_wdata = dma_host_gamma_wdata;
+    end else if (gamma_stage_free) begin
+      gamma_table_wdata = '0;
+    end else begin
+      gamma_table_wdata = gamma_wdata_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gamma_table_wdata_q <= gamma_table_wdata;
+  end
+
+  // The zero values have a data register of their own, because the table data
+  // register drives the data pins of every table macro.
   always_ff @(posedge clk) begin
     if (host_gamma_grant && !gamma_window_write) begin
       gamma_zero_wdata_q <= slave_host_access_wdata[LANE_BITS-1:0];
@@ -275,7 +296,7 @@ module fbd_host
 
   assign host_pixel_gamma_write = gamma_valid_q;
   assign host_pixel_gamma_address = gamma_address_q;
-  assign host_pixel_gamma_wdata = gamma_wdata_q;
+  assign host_pixel_gamma_wdata = gamma_table_wdata_q;
   assign host_pixel_gamma_zero_wdata = gamma_zero_wdata_q;
 
   fbd_host_regs #(
