@@ -139,6 +139,7 @@ module fbd_dma
   // staging buffer
   logic                     buffer_push;
   logic [AXI_DATA_BITS-1:0] buffer_push_data;
+  logic [   BURST_BITS-1:0] buffer_reserve;
   logic [  CREDIT_BITS-1:0] buffer_credit;
   logic                     buffer_valid;
   logic                     buffer_pop;
@@ -171,22 +172,22 @@ module fbd_dma
 
   assign buffer_push = reader_buffer_push || target_buffer_push;
   assign buffer_push_data = to_internal ? m_axi_rdata : target_buffer_data;
+  assign buffer_reserve = reader_buffer_reserve | BURST_BITS'(target_buffer_reserve);
   assign buffer_pop = to_internal ? target_buffer_pop : writer_buffer_pop;
 
   fbd_dma_buffer u_buffer (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (buffer_clear),
-      .push        (buffer_push),
-      .push_data   (buffer_push_data),
-      .reserve     (reader_buffer_reserve),
-      .reserve_beat(target_buffer_reserve),
-      .credit      (buffer_credit),
-      .pop_valid   (buffer_valid),
-      .pop_ready   (buffer_pop),
-      .pop_data    (buffer_data),
-      .empty       (buffer_empty),
-      .full        (buffer_full)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (buffer_clear),
+      .push     (buffer_push),
+      .push_data(buffer_push_data),
+      .reserve  (buffer_reserve),
+      .credit   (buffer_credit),
+      .pop_valid(buffer_valid),
+      .pop_ready(buffer_pop),
+      .pop_data (buffer_data),
+      .empty    (buffer_empty),
+      .full     (buffer_full)
   );
 
   fbd_dma_reader u_reader (

@@ -11,7 +11,6 @@ module fbd_dma_buffer
     input logic [AXI_DATA_BITS-1:0] push_data,
 
     input  logic [ BURST_BITS-1:0] reserve,
-    input  logic                   reserve_beat,
     output logic [CREDIT_BITS-1:0] credit,
 
     output logic                     pop_valid,
@@ -115,33 +114,13 @@ module fbd_dma_buffer
   assign empty = ram_empty && !read_data_valid_q && !stage_valid;
 
   // credits, beats not yet held or reserved
-  // The pop and the single-beat reservation come late in the cycle, so they
-  // select among sums formed from the burst reservation alone.
-  logic [CREDIT_BITS-1:0] credit_kept;
-  logic [CREDIT_BITS-1:0] credit_beat;
-  logic [CREDIT_BITS-1:0] credit_next;
-
-  assign credit_kept = credit - CREDIT_BITS'(reserve);
-  assign credit_beat = credit - CREDIT_BITS'(reserve | BURST_BITS'(1));
-
-  always_comb begin
-    unique case ({
-      reserve_beat, pop
-    })
-      2'b01:   credit_next = credit_kept + 1'b1;
-      2'b10:   credit_next = credit_beat;
-      2'b11:   credit_next = credit_beat + 1'b1;
-      default: credit_next = credit_kept;
-    endcase
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit <= CREDIT_BITS'(BUFFER_DEPTH);
     end else if (clear) begin
       credit <= CREDIT_BITS'(BUFFER_DEPTH);
     end else begin
-      credit <= credit_next;
+      credit <= credit + CREDIT_BITS'(pop) - CREDIT_BITS'(reserve);
     end
   end
 
