@@ -82,6 +82,7 @@ module fbd_top
 
   logic system_rst_n;
   logic core_rst_n;
+  logic core_rst_n_data;
   logic core_reset_request_n;
   logic core_dmem_idle_q;
 
@@ -218,10 +219,16 @@ module fbd_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   // resets
+  // The system reset has no reader as data, so its data copy is left unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic system_rst_n_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   fbd_reset_sync u_system_reset_sync (
-      .clk      (clk),
-      .rst_n_in (rst_n),
-      .rst_n_out(system_rst_n)
+      .clk       (clk),
+      .rst_n_in  (rst_n),
+      .rst_n_out (system_rst_n),
+      .rst_n_data(system_rst_n_data)
   );
 
   // The core leaves its soft reset only once the data memory holds nothing of it.
@@ -237,9 +244,10 @@ module fbd_top
   assign core_reset_request_n = system_rst_n & ~host_core_reset & (core_rst_n | core_dmem_idle_q);
 
   fbd_reset_sync u_core_reset_sync (
-      .clk      (clk),
-      .rst_n_in (core_reset_request_n),
-      .rst_n_out(core_rst_n)
+      .clk       (clk),
+      .rst_n_in  (core_reset_request_n),
+      .rst_n_out (core_rst_n),
+      .rst_n_data(core_rst_n_data)
   );
 
   // host
@@ -250,7 +258,7 @@ module fbd_top
   ) u_host (
       .clk                         (clk),
       .rst_n                       (system_rst_n),
-      .core_rst_n                  (core_rst_n),
+      .core_rst_n                  (core_rst_n_data),
       .s_axil_awaddr               (s_axil_awaddr),
       .s_axil_awprot               (s_axil_awprot),
       .s_axil_awvalid              (s_axil_awvalid),
@@ -433,7 +441,7 @@ module fbd_top
   );
 
   // data memory
-  assign host_dmem_core_reset = host_core_reset | ~core_rst_n;
+  assign host_dmem_core_reset = host_core_reset | ~core_rst_n_data;
   assign host_dmem_dma_reset  = host_dma_reset;
 
   fbd_dmem #(
