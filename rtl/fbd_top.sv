@@ -83,6 +83,7 @@ module fbd_top
 
   logic system_rst_n;
   logic core_rst_n;
+  logic core_rst_n_data;
   logic core_reset_request_n_q;
   logic core_dmem_idle_q;
 
@@ -112,6 +113,7 @@ module fbd_top
   logic host_pixel_gamma_write;
   logic [GAMMA_HOST_ADDR_BITS-1:0] host_pixel_gamma_address;
   logic [31:0] host_pixel_gamma_wdata;
+  logic [LANE_BITS-1:0] host_pixel_gamma_zero_wdata;
   logic pixel_host_gamma_ready;
   logic host_pixel_gamma_arm_write;
   logic host_pixel_gamma_arm;
@@ -218,10 +220,16 @@ module fbd_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   // resets
+  // The system reset has no reader as data, so its data copy is left unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic system_rst_n_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   fbd_reset_sync u_system_reset_sync (
-      .clk      (clk),
-      .rst_n_in (rst_n),
-      .rst_n_out(system_rst_n)
+      .clk       (clk),
+      .rst_n_in  (rst_n),
+      .rst_n_out (system_rst_n),
+      .rst_n_data(system_rst_n_data)
   );
 
   // The core leaves its soft reset only once the data memory holds nothing of it.
@@ -232,14 +240,15 @@ module fbd_top
       core_reset_request_n_q <= 1'b0;
     end else begin
       core_dmem_idle_q <= dmem_host_core_idle;
-      core_reset_request_n_q <= !host_core_reset && (core_rst_n || core_dmem_idle_q);
+      core_reset_request_n_q <= !host_core_reset && (core_rst_n_data || core_dmem_idle_q);
     end
   end
 
   fbd_reset_sync u_core_reset_sync (
-      .clk      (clk),
-      .rst_n_in (core_reset_request_n_q),
-      .rst_n_out(core_rst_n)
+      .clk       (clk),
+      .rst_n_in  (core_reset_request_n_q),
+      .rst_n_out (core_rst_n),
+      .rst_n_data(core_rst_n_data)
   );
 
   // host
@@ -250,7 +259,7 @@ module fbd_top
   ) u_host (
       .clk                         (clk),
       .rst_n                       (system_rst_n),
-      .core_rst_n                  (core_rst_n),
+      .core_rst_n                  (core_rst_n_data),
       .s_axil_awaddr               (s_axil_awaddr),
       .s_axil_awprot               (s_axil_awprot),
       .s_axil_awvalid              (s_axil_awvalid),
@@ -294,6 +303,7 @@ module fbd_top
       .host_pixel_gamma_write      (host_pixel_gamma_write),
       .host_pixel_gamma_address    (host_pixel_gamma_address),
       .host_pixel_gamma_wdata      (host_pixel_gamma_wdata),
+      .host_pixel_gamma_zero_wdata (host_pixel_gamma_zero_wdata),
       .pixel_host_gamma_ready      (pixel_host_gamma_ready),
       .host_pixel_gamma_arm_write  (host_pixel_gamma_arm_write),
       .host_pixel_gamma_arm        (host_pixel_gamma_arm),
@@ -384,6 +394,7 @@ module fbd_top
       .host_pixel_gamma_write          (host_pixel_gamma_write),
       .host_pixel_gamma_address        (host_pixel_gamma_address),
       .host_pixel_gamma_wdata          (host_pixel_gamma_wdata),
+      .host_pixel_gamma_zero_wdata     (host_pixel_gamma_zero_wdata),
       .pixel_host_gamma_ready          (pixel_host_gamma_ready),
       .host_pixel_gamma_arm_write      (host_pixel_gamma_arm_write),
       .host_pixel_gamma_arm            (host_pixel_gamma_arm),
@@ -432,7 +443,7 @@ module fbd_top
   );
 
   // data memory
-  assign host_dmem_core_reset = host_core_reset | ~core_rst_n;
+  assign host_dmem_core_reset = host_core_reset | ~core_rst_n_data;
   assign host_dmem_dma_reset  = host_dma_reset;
 
   fbd_dmem #(
