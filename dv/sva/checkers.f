@@ -12,3 +12,10 @@ dv/sva/fbd_dmem_checker.sv
 dv/sva/fbd_top_checker.sv
 dv/sva/fbd_axi_master_checker.sv
 dv/sva/fbd_dma_checker.sv
+dv/sva/fbd_window_cover.sv
+dv/sva/fbd_gamma_cover.sv
+dv/sva/fbd_dmem_cover.sv
+dv/sva/fbd_stream_out_cover.sv
+dv/sva/fbd_fetch_cover.sv
+dv/sva/fbd_top_cover.sv
+dv/sva/fbd_scalar_cover.sv

@@ -16,7 +16,7 @@ for file in rtl/dmem/*.sv; do
     *) sources+=("$file") ;;
   esac
 done
-sources+=(dv/sva/fbd_dmem_checker.sv)
+sources+=(dv/sva/fbd_dmem_checker.sv dv/sva/fbd_dmem_cover.sv)
 harness=(
   "$(pwd)/$unit/fbd_dmem_tb.cpp"
   "$(pwd)/$unit/arbiter_model.cpp"

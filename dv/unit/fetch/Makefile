@@ -13,6 +13,7 @@ SOURCES := \
 	rtl/core/fbd_loop_buffer.sv \
 	rtl/core/fbd_fetch.sv \
 	dv/sva/fbd_fetch_checker.sv \
+	dv/sva/fbd_fetch_cover.sv \
 	$(UNIT_DIR)/fbd_fetch_tb.sv
 
 # x in the memory models becomes a random value per run, seeded below

@@ -15,6 +15,7 @@ sources=(
   rtl/pixel/fbd_chroma_up.sv
   rtl/pixel/fbd_pixel.sv
   dv/sva/fbd_pixel_checker.sv
+  dv/sva/fbd_gamma_cover.sv
 )
 
 passed=0
