@@ -6,6 +6,7 @@ import fnmatch
 import glob
 import math
 import os
+import pathlib
 import re
 import shutil
 import signal
@@ -19,11 +20,12 @@ TARGET = 90.0
 TIME_LIMIT_SECONDS = 1800
 # Split the coverage set-up into small functions, because the compiler spends over ten minutes on the one
 # function that registers every point of the top level.
-COVERAGE_OPTIONS = "--coverage-line --output-split-cfuncs 500"
+COVERAGE_OPTIONS = "--coverage-line --coverage-user --output-split-cfuncs 500"
 BRANCH_COMMENTS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 LIST_LINE = re.compile(r"^(xfail\s+)?([A-Za-z0-9_.-]+)\s*:\s*(\S.*)$")
 POINT_KINDS = BRANCH_COMMENTS | {"block", "any"}
-EXCLUSION_LINE = re.compile(r"^(\S+)\s+(\d+(?:-\d+)?|/(?:[^/\\]|\\.)+/)\s+(\w+)\s+(\S.*)$")
+EXCLUSION_LINE = re.compile(r"^(\S+)\s+(\d+(?:-\d+)?|/(?:[^/\\]|\\.)+/)\s+(" + "|".join(POINT_KINDS) + r")\s+(\S.*)$")
+WAIVER_LINE = re.compile(r"^(\S+)\s+(\S.*)$")
 
 # rtl/core holds four units, the other folders one each
 CORE_UNITS = [
@@ -45,38 +47,33 @@ def unit_of(path):
     return parts[1]
 
 
-def read_list(path):
-    runs = []
+def read_lines(path, pattern, expected):
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, start=1):
             text = line.strip()
-            if not text or text.startswith("#"):
-                continue
-            match = LIST_LINE.match(text)
-            if not match:
-                sys.exit(f"{path}:{number}: cannot parse '{text}'")
-            runs.append({"name": match.group(2), "command": match.group(3), "xfail": bool(match.group(1))})
-    return runs
+            if text and not text.startswith("#"):
+                match = pattern.match(text)
+                if not match:
+                    sys.exit(f"{path}:{number}: expected '{expected}', got '{text}'")
+                yield f"{path}:{number}", match
+
+
+def read_list(path):
+    return [{"name": match.group(2), "command": match.group(3), "xfail": bool(match.group(1))}
+            for _, match in read_lines(path, LIST_LINE, "name: command")]
 
 
 def read_exclusions(path):
     exclusions = []
-    with open(path, encoding="utf-8") as handle:
-        for number, line in enumerate(handle, start=1):
-            text = line.strip()
-            if not text or text.startswith("#"):
-                continue
-            match = EXCLUSION_LINE.match(text)
-            if not match or match.group(3) not in POINT_KINDS:
-                sys.exit(f"{path}:{number}: expected 'file line-or-/pattern/ point reason', got '{text}'")
-            selector = match.group(2)
-            if selector.startswith("/"):
-                rule = re.compile(selector[1:-1], re.MULTILINE)
-            else:
-                first, _, last = selector.partition("-")
-                rule = range(int(first), int(last or first) + 1)
-            exclusions.append({"where": f"{path}:{number}", "files": match.group(1), "rule": rule,
-                               "kind": match.group(3), "used": 0})
+    for where, match in read_lines(path, EXCLUSION_LINE, "file line-or-/pattern/ point reason"):
+        selector = match.group(2)
+        if selector.startswith("/"):
+            rule = re.compile(selector[1:-1], re.MULTILINE)
+        else:
+            first, _, last = selector.partition("-")
+            rule = range(int(first), int(last or first) + 1)
+        exclusions.append({"where": where, "files": match.group(1), "rule": rule, "kind": match.group(3),
+                           "used": 0})
     return exclusions
 
 
@@ -97,16 +94,8 @@ def run_one(run, environment, data_root, log_root, time_limit):
             process.wait()
             code = None
     files = glob.glob(os.path.join(data, "*.dat"))
-    if code is None:
-        status = "TIMEOUT"
-    elif code < 0 or code >= 128:
-        status = "CRASH"
-    elif not files:
-        status = "NODATA"
-    elif code != 0:
-        status = "XFAIL" if run["xfail"] else "FAIL"
-    else:
-        status = "XPASS" if run["xfail"] else "PASS"
+    status = ("TIMEOUT" if code is None else "CRASH" if code < 0 or code >= 128 else "NODATA" if not files
+              else ("X" if run["xfail"] else "") + ("FAIL" if code else "PASS"))
     return run, status, time.monotonic() - start, files, log_path
 
 
@@ -135,6 +124,7 @@ def run_all(runs, build_root, jobs, time_limit):
 
 def read_points(merged):
     points = defaultdict(int)
+    covers = defaultdict(int)
     with open(merged, encoding="utf-8", errors="replace") as handle:
         for line in handle:
             if not line.startswith("C '"):
@@ -142,6 +132,12 @@ def read_points(merged):
             key, _, count = line[3:].rpartition("' ")
             fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
             path = fields.get("f", "")
+            # cover properties and covergroup bins of the bound modules, summed over instances and builds
+            if "dv/sva/" in path and fields.get("t") in ("user", "covergroup"):
+                stem = os.path.basename(path).removesuffix(".sv")
+                name = fields["o"] if fields["t"] == "user" else fields["h"]
+                covers[f"{stem}.{name}"] += int(count)
+                continue
             if "rtl/" not in path or fields.get("t") not in ("line", "branch"):
                 continue
             path = "rtl/" + path.rpartition("rtl/")[2]
@@ -150,10 +146,25 @@ def read_points(merged):
                 first, _, last = span.partition("-")
                 lines |= set(range(int(first), int(last or first) + 1))
             branch = fields["t"] == "branch" or fields.get("o") in BRANCH_COMMENTS
-            # instances and builds of one source point add up
             points[(path, int(fields["l"]), fields.get("n", ""), fields.get("o", ""), branch,
                     tuple(sorted(lines)))] += int(count)
-    return points
+    return points, covers
+
+
+def report_covers(covers, waivers):
+    print(f"\n{'hits':>9s}  cover point")
+    missed = 0
+    for name in sorted(covers):
+        waived = name in waivers
+        note = "" if covers[name] else f"  waived: {waivers[name]}" if waived else "  not hit"
+        missed += covers[name] == 0 and not waived
+        print(f"{covers[name]:9d}  {name}{note}")
+    stale = sorted(set(waivers) - set(covers))
+    for name in stale:
+        print(f"error: waived cover point {name} does not exist")
+    print(f"{len(covers)} cover points, {sum(count > 0 for count in covers.values())} hit, "
+          f"{sum(covers[name] == 0 for name in waivers if name in covers)} waived, {missed} missed")
+    return missed + len(stale) + (not covers)
 
 
 def excluded(exclusions, path, line, comment, sources):
@@ -180,12 +191,9 @@ def percent(hit, total):
     return math.floor(1000.0 * hit / total) / 10.0 if total else 100.0
 
 
-def report(merged, exclusions, build_root):
-    points = read_points(merged)
-    sources = {}
-    for path in {key[0] for key in points}:
-        with open(path, encoding="utf-8", errors="replace") as handle:
-            sources[path] = handle.read().splitlines()
+def report(points, exclusions, build_root):
+    sources = {path: pathlib.Path(path).read_text(encoding="utf-8", errors="replace").splitlines()
+               for path in {key[0] for key in points}}
 
     line_counts = defaultdict(int)
     branches = defaultdict(lambda: [0, 0])
@@ -224,35 +232,24 @@ def report(merged, exclusions, build_root):
               f"{'  below target' if short else ''}")
     print(f"{excluded_points} coverage points excluded, target {TARGET:.0f}% of lines and of branches")
 
-    # runs of uncovered lines, largest first
+    # runs of uncovered lines, largest first, and branches never taken
     areas = []
     for path in sorted({key[0] for key in line_counts}):
-        numbers = sorted(number for (file, number), count in line_counts.items()
-                         if file == path and count == 0)
-        start = previous = None
-        for number in numbers + [None]:
-            if number is not None and previous is not None and number == previous + 1:
-                previous = number
-                continue
-            if start is not None:
-                areas.append((previous - start + 1, path, start, previous))
-            start = previous = number
+        numbers = sorted(number for (file, number), count in line_counts.items() if file == path and count == 0)
+        for number in numbers:
+            if areas and areas[-1][1] == path and areas[-1][3] == number - 1:
+                areas[-1] = (areas[-1][0] + 1, path, areas[-1][2], number)
+            else:
+                areas.append((1, path, number, number))
     areas.sort(key=lambda area: (-area[0], area[1], area[2]))
     listing = os.path.join(build_root, "uncovered.txt")
     with open(listing, "w", encoding="utf-8") as handle:
-        for size, path, first, last in areas:
-            handle.write(f"{path}:{first}-{last} ({size} lines)\n")
-        for path, line, comment in sorted(missed_branches):
-            handle.write(f"{path}:{line} branch {comment} never taken\n")
-    print(f"\nlargest uncovered areas ({len(areas)} in all, listed in {listing}):")
-    for size, path, first, last in areas[:15]:
+        handle.writelines(f"{path}:{first}-{last} ({size} lines)\n" for size, path, first, last in areas)
+        handle.writelines(f"{path}:{line} branch {comment} never taken\n"
+                          for path, line, comment in sorted(missed_branches))
+    print(f"\n{len(areas)} uncovered areas and {len(missed_branches)} branches never taken, listed in {listing}")
+    for size, path, first, last in areas[:10]:
         print(f"  {path}:{first}-{last} ({size} lines)")
-    per_file = defaultdict(int)
-    for path, _, _ in missed_branches:
-        per_file[path] += 1
-    print(f"branches never taken ({len(missed_branches)} in all, listed there too):")
-    for path in sorted(per_file, key=lambda path: (-per_file[path], path))[:10]:
-        print(f"  {path}: {per_file[path]}")
 
     stale = [exclusion for exclusion in exclusions if exclusion["used"] == 0]
     for exclusion in stale:
@@ -266,6 +263,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--list", default="dv/coverage/tests.txt")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--waivers", default="dv/coverage/cover_waivers.txt")
     parser.add_argument("--time-limit", type=int, default=TIME_LIMIT_SECONDS)
     parser.add_argument("--report-only", action="store_true", help="report the data of the last run again")
     arguments = parser.parse_args()
@@ -273,11 +271,10 @@ def main():
     build_root = os.path.abspath(arguments.build)
     runs = read_list(arguments.list)
     exclusions = read_exclusions(arguments.exclusions)
-    if arguments.report_only:
-        files = glob.glob(os.path.join(build_root, "data", "*", "*.dat"))
-        failures = 0
-    else:
-        files, failures = run_all(runs, build_root, max(1, arguments.jobs), arguments.time_limit)
+    waivers = {match.group(1): match.group(2)
+               for _, match in read_lines(arguments.waivers, WAIVER_LINE, "point reason")}
+    files, failures = ((glob.glob(os.path.join(build_root, "data", "*", "*.dat")), 0) if arguments.report_only
+                       else run_all(runs, build_root, max(1, arguments.jobs), arguments.time_limit))
     if not files:
         print("error: no coverage data")
         return 1
@@ -291,9 +288,11 @@ def main():
             print(f"error: {command[0]} {command[1]} failed")
             return 1
 
-    below, stale = report(merged, exclusions, build_root)
+    points, covers = read_points(merged)
+    below, stale = report(points, exclusions, build_root)
     print(f"annotated sources in {annotated}")
-    errors = failures + below + stale
+    missed = report_covers(covers, waivers)
+    errors = failures + below + stale + missed
     if failures:
         print(f"error: {failures} runs failed, crashed, timed out or wrote no data")
     print(f"coverage: {'passed' if errors == 0 else 'failed'}")
