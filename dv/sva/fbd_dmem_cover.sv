@@ -57,7 +57,8 @@ module fbd_dmem_cover
 
   // a host atomic and a vector store of the load-store slot on one bank in the same cycle
   /* verilator lint_off UNUSEDSIGNAL */
-  covergroup atomic_vector_store_cg @(posedge clk iff (rst_n && vector_store && same_bank));
+  covergroup atomic_vector_store_cg @(posedge clk iff (rst_n && vector_store && same_bank &&
+      host_phase != PHASE_NONE));
     phase_cp: coverpoint host_phase {bins load = {PHASE_LOAD}; bins store = {PHASE_STORE};}
     operation_cp: coverpoint host_atomic_op {
       bins test_and_set = {MEM_TAS}; bins fetch_and_add = {MEM_FAA};

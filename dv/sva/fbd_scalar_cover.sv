@@ -6,7 +6,8 @@ module fbd_scalar_cover
     input logic    issue,
     input bundle_t bundle,
     input logic    error,
-    input cause_e  cause
+    input cause_e  cause,
+    input logic    loop_zero
 );
 
   // opcodes of every issued bundle
@@ -113,6 +114,9 @@ module fbd_scalar_cover
   opcode_cg opcode = new();
   error_cg  error_cause = new();
 
+  cover_loop_count_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) loop_zero);
+
 endmodule
 
 bind fbd_scalar fbd_scalar_cover u_scalar_cover (
@@ -121,5 +125,6 @@ bind fbd_scalar fbd_scalar_cover u_scalar_cover (
     .issue (scalar_trace_issue),
     .bundle(bundle_e),
     .error (scalar_trace_error),
-    .cause (scalar_trace_cause)
+    .cause (scalar_trace_cause),
+    .loop_zero(issue_e && scalar_decode_e.loop && loop_count_zero_e)
 );
