@@ -19,3 +19,10 @@ dv/sva/fbd_dma_checker.sv
 dv/sva/fbd_dma_buffer_checker.sv
 dv/sva/fbd_dma_reader_checker.sv
 dv/sva/fbd_dma_writer_checker.sv
+dv/sva/fbd_window_cover.sv
+dv/sva/fbd_gamma_cover.sv
+dv/sva/fbd_dmem_cover.sv
+dv/sva/fbd_stream_out_cover.sv
+dv/sva/fbd_fetch_cover.sv
+dv/sva/fbd_top_cover.sv
+dv/sva/fbd_scalar_cover.sv
