@@ -40,7 +40,13 @@ set_design_rules -same_polarity
 set_thread_count $threads
 
 read_sdc $sdc_file
-synthesize -effort $effort
+
+# inner stages guide the equivalence checker and leave the netlist unchanged
+set synthesis_options [list -effort $effort]
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  lappend synthesis_options -stages $::env(SYNTH_STAGES)
+}
+synthesize {*}$synthesis_options
 
 # reports
 report_results > $build_dir/gatesyn_results.txt

@@ -15,3 +15,6 @@ include tools/synth.mk
 
 # active and blanking power of the reference line program
 include tools/power.mk
+
+# layout and equivalence at the smallest shipped build
+include tools/pnr.mk

@@ -1,0 +1,169 @@
+#!/usr/bin/env python3
+
+import argparse
+import json
+import os
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+SUMMARY_KEYS = ("nets_routed", "nets_unrouted", "cells", "cell_area", "macros", "macro_area", "physical_cells",
+                "clock_gates", "core_area", "utilization")
+
+SUMMARY = re.compile(r"^(\w+) (\S+)$")
+DRC_HEADER = re.compile(r"^violation type: (.+)$")
+DRC_DETAIL = re.compile(r"^(srcs:|congestion information:|bbox = |comment:)")
+ROUTER_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
+SYNTH_CELL = re.compile(r"^\s*(fakeram\w+|fakeregfile\w+|ICG\w+) \S+ \($", re.MULTILINE)
+VERDICT = re.compile(r"\[eqcheck\] Verdict: (.*)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing {path}")
+    with open(path, encoding="utf-8") as handle:
+        return handle.read()
+
+
+def summary(reports):
+    values = {}
+    unrouted = []
+    for line in read(os.path.join(reports, "6_summary.txt")).splitlines():
+        match = SUMMARY.match(line.strip())
+        if not match:
+            raise ReportError(f"cannot parse '{line}' in 6_summary.txt")
+        key, value = match.groups()
+        if key == "unrouted":
+            unrouted.append(value)
+        elif key in SUMMARY_KEYS:
+            try:
+                values[key] = float(value)
+            except ValueError as error:
+                raise ReportError(f"cannot parse '{line}' in 6_summary.txt") from error
+        else:
+            raise ReportError(f"unknown key '{key}' in 6_summary.txt")
+    missing = [key for key in SUMMARY_KEYS if key not in values]
+    if missing:
+        raise ReportError(f"no {', '.join(missing)} in 6_summary.txt")
+    return values, unrouted
+
+
+def worst_paths(reports, corner, check):
+    name = f"6_paths_{corner}_{check}.json"
+    try:
+        found = [{"start": path["startpoint"], "end": path["endpoint"], "slack": float(path["slack"]) * 1e12}
+                 for path in json.loads(read(os.path.join(reports, name)))["checks"]]
+    except (ValueError, KeyError, TypeError) as error:
+        raise ReportError(f"cannot parse {name}: {error}") from error
+    if not found:
+        raise ReportError(f"no path in {name}")
+    return sorted(found, key=lambda path: path["slack"])
+
+
+def router_violations(reports, logs):
+    types = {}
+    for line in read(os.path.join(reports, "5_route_drc.rpt")).splitlines():
+        text = line.strip()
+        if not text:
+            continue
+        header = DRC_HEADER.match(text)
+        if header:
+            types[header.group(1)] = types.get(header.group(1), 0) + 1
+        elif not DRC_DETAIL.match(text):
+            raise ReportError(f"cannot parse '{text}' in 5_route_drc.rpt")
+    counts = ROUTER_VIOLATIONS.findall(read(os.path.join(logs, "5_2_route.log")))
+    if not counts:
+        raise ReportError("no violation count in 5_2_route.log")
+    if int(counts[-1]) != sum(types.values()):
+        raise ReportError(f"5_2_route.log ends with {counts[-1]} violations, 5_route_drc.rpt lists "
+                          f"{sum(types.values())}")
+    return types
+
+
+def synthesized_cells(netlist):
+    counts = {"macros": 0, "clock_gates": 0}
+    for name in SYNTH_CELL.findall(read(netlist)):
+        counts["clock_gates" if name.startswith("ICG") else "macros"] += 1
+    return counts
+
+
+def equivalence(build):
+    folder = os.path.join(build, "eqcheck")
+    status_text = read(os.path.join(folder, "status")).strip()
+    if not status_text.isdigit():
+        raise ReportError(f"cannot parse the eqcheck status '{status_text}'")
+    verdicts = [match.group(1) for match in map(VERDICT.search, read(os.path.join(folder, "run.log")).splitlines())
+                if match]
+    if not verdicts:
+        raise ReportError("no verdict in eqcheck/run.log")
+    return int(status_text), verdicts[-1]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--top", required=True)
+    arguments = parser.parse_args()
+
+    flow = os.path.join(arguments.build, "flow")
+    reports = os.path.join(flow, "reports", "asap7", arguments.top, "base")
+    logs = os.path.join(flow, "logs", "asap7", arguments.top, "base")
+    lines = []
+    failures = []
+    try:
+        values, unrouted = summary(reports)
+        paths = {(corner, check): worst_paths(reports, corner, check) for corner in CORNERS for check in CHECKS}
+        violations = router_violations(reports, logs)
+        synthesized = synthesized_cells(os.path.join(arguments.build, "synth", f"{arguments.top}.v"))
+        status, verdict = equivalence(arguments.build)
+        source = read(os.path.join(arguments.build, "synth", "source_version")).strip()
+        start = int(read(os.path.join(flow, "start_seconds")))
+        end = int(read(os.path.join(flow, "end_seconds")))
+    except (ReportError, ValueError) as error:
+        print(f"pnr report: {error}", file=sys.stderr)
+        return 2
+
+    lines.append(f"source {source}, layout {end - start} s")
+    lines.append("")
+    lines.append(f"{'corner':6} {'check':5} {'slack ps':>9}  start -> end")
+    for (corner, check), found in paths.items():
+        worst = found[0]
+        lines.append(f"{corner:6} {check:5} {worst['slack']:9.1f}  {worst['start']} -> {worst['end']}")
+        if worst["slack"] < 0:
+            failures.append(f"{check} slack {worst['slack']:.1f} ps at {corner}")
+    lines.append("")
+    lines.append(f"router violations {sum(violations.values())}"
+                 + "".join(f", {name} {count}" for name, count in sorted(violations.items())))
+    lines.append(f"nets routed {values['nets_routed']:.0f}, unrouted {values['nets_unrouted']:.0f}")
+    lines.extend(f"  unrouted {name}" for name in unrouted)
+    lines.append(f"cells {values['cells']:.0f}, area {values['cell_area']:.1f} um2")
+    lines.append(f"macros {values['macros']:.0f}, area {values['macro_area']:.1f} um2")
+    lines.append(f"clock gates {values['clock_gates']:.0f}")
+    lines.append(f"fill, decap and tap cells {values['physical_cells']:.0f}")
+    lines.append(f"core {values['core_area']:.1f} um2, utilization {100 * values['utilization']:.1f}%")
+    lines.append(f"equivalence exit {status}: {verdict}")
+
+    if sum(violations.values()):
+        failures.append(f"{sum(violations.values())} router violations")
+    if values["nets_unrouted"]:
+        failures.append(f"{values['nets_unrouted']:.0f} unrouted nets")
+    for key, name in (("macros", "macros"), ("clock_gates", "clock gates")):
+        if values[key] != synthesized[key]:
+            failures.append(f"{values[key]:.0f} {name} in the layout against {synthesized[key]} in the netlist")
+    if status != 0:
+        failures.append(f"equivalence exit {status}")
+
+    report = "\n".join(lines + [""] + [f"FAIL {failure}" for failure in failures]) + "\n"
+    with open(os.path.join(arguments.build, "report.txt"), "w", encoding="utf-8") as handle:
+        handle.write(report)
+    print(report, end="")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
