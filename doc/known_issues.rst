@@ -13,8 +13,12 @@ Features not in this release
    * - Item
      - Effect in this release
    * - Layout and equivalence (``make pnr``)
-     - Not built. Synthesis and timing run at full size before placement (``make synth``), and no routed
-       netlist exists yet.
+     - Not passed. The target exists and lays out the whole block at the smallest build, but no run has
+       finished the detailed route yet, so no routed netlist, router violation count or slack after extraction
+       exists. The equivalence checker also refuses the current RTL (exit 2, no answer): the output of the
+       core reset synchronizer returns to its own asynchronous clear through ``core_reset_request_n`` in
+       ``fbd_top``, and what such a loop does rests on delays. Registering the request before the synchronizer
+       removes the loop.
    * - DMA timing in the reference model
      - The bundle-level model holds the DMA registers, the start checks and the result of a transfer, but no bus
        timing. A test applies a transfer to the model when it sees ``BUSY`` fall, the cycle of a drain end comes

@@ -185,3 +185,5 @@ waiver nor an equivalence proof. CI runs ``make lint elab test coverage mutants-
 
 ``make refline`` measures the reference line program. ``make model`` runs the two Murphi models of the arbiter,
 and ``make synth`` and ``make power`` run synthesis, timing and power, all outside CI.
+``make pnr``, also outside CI, lays out the smallest build and checks the routed netlist against the RTL with
+the equivalence checker.
