@@ -214,6 +214,8 @@ high. ``python3 dv/mutants/run.py --jobs 2 --ids 47`` reported it killed: the ve
 
 ``make refline`` measures the reference line program. ``make model`` runs the two Murphi models of the arbiter,
 and ``make synth`` and ``make power`` run synthesis, timing and power, all outside CI.
+``make pnr``, also outside CI, lays out the smallest build and checks the routed netlist against the RTL with
+the equivalence checker.
 
 Formal proofs
 -------------
