@@ -5,7 +5,11 @@
 #include <sstream>
 
 #include "Vfbd_top.h"
+#ifdef FBD_PORTS_ONLY
+#include "svdpi.h"
+#else
 #include "Vfbd_top__Dpi.h"
+#endif
 #include "verilated.h"
 #include "../coverage/fbd_coverage.h"
 
@@ -383,6 +387,9 @@ Bench::Bench(const std::string &test, uint64_t seed, int argc, char **argv)
   for (const std::string &argument : arguments) pointers.push_back(argument.c_str());
   context_->commandArgs(static_cast<int>(pointers.size()), pointers.data());
   context_->fatalOnError(false);
+#if VM_TRACE
+  context_->traceEverOn(true);
+#endif
   top_.reset(new Vfbd_top(context_.get(), "top"));
   active_bench = this;
   watchdog_ = 2000000;
@@ -438,6 +445,7 @@ void Bench::tick(uint64_t count) {
     top_->clk = 0;
     context_->timeInc(1);
     top_->eval();
+    if (on_eval) on_eval();
 
     host.sample();
     source.sample();
@@ -449,6 +457,7 @@ void Bench::tick(uint64_t count) {
     context_->timeInc(1);
     top_->eval();
     ++cycle_;
+    if (on_eval) on_eval();
 
     host.update();
     source.update();

@@ -27,6 +27,13 @@ struct BuildConfig {
 // values set by the build through -D, one executable per configuration
 BuildConfig build_config();
 
+// A build of a synthesized netlist has no bound probes, so the checks that read them are left out.
+#ifdef FBD_PORTS_ONLY
+constexpr bool ports_only = true;
+#else
+constexpr bool ports_only = false;
+#endif
+
 struct TestAbort : std::runtime_error {
   explicit TestAbort(const std::string &what) : std::runtime_error(what) {}
 };
@@ -260,6 +267,7 @@ class Bench {
   ~Bench();
 
   Vfbd_top &top() { return *top_; }
+  VerilatedContext &context() { return *context_; }
   const BuildConfig &config() const { return config_; }
   uint64_t cycle() const { return cycle_; }
   uint64_t seed() const { return seed_; }
@@ -276,6 +284,8 @@ class Bench {
   void set_watchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }
   // called at the start of every cycle, for background traffic
   std::function<void()> on_tick;
+  // called after every evaluation, for waveform and activity writers
+  std::function<void()> on_eval;
 
   void fail(const std::string &message);
   bool failed() const { return failures_ != 0; }

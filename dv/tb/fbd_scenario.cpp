@@ -219,7 +219,7 @@ bool compare(Bench &bench, const Scenario &scenario, const Expected &expected, c
   if (!expected.halted) report(bench, scenario, "model run", "a halt within the cycle limit", "no halt");
 
   // trace_pc has PC_BITS bits, so a fetch past the end shows as its address modulo the memory size
-  size_t issues = std::min(expected.pcs.size(), observed.issues.size());
+  size_t issues = ports_only ? 0 : std::min(expected.pcs.size(), observed.issues.size());
   for (size_t index = 0; index < issues; ++index) {
     if ((expected.pcs[index] & (enc::IMEM_DEPTH - 1)) != observed.issues[index].pc) {
       report(bench, scenario, "issued PC #" + std::to_string(index), std::to_string(expected.pcs[index]),
@@ -233,11 +233,12 @@ bool compare(Bench &bench, const Scenario &scenario, const Expected &expected, c
       break;
     }
   }
-  if (expected.pcs.size() != observed.issues.size())
+  if (!ports_only && expected.pcs.size() != observed.issues.size())
     report(bench, scenario, "number of issued bundles", std::to_string(expected.pcs.size()),
            std::to_string(observed.issues.size()));
 
   auto expected_writes = by_register(expected.writes);
+  if (ports_only) expected_writes.clear();
   auto observed_writes = by_register(observed.writes);
   for (const auto &entry : expected_writes) {
     const char *file = entry.first.first == 0 ? "r" : "v";
@@ -289,7 +290,7 @@ bool compare(Bench &bench, const Scenario &scenario, const Expected &expected, c
       }
     }
   }
-  if (scenario.check_access_latency) check_latency(bench, scenario, observed, expected.cause);
+  if (scenario.check_access_latency && !ports_only) check_latency(bench, scenario, observed, expected.cause);
 
   if (expected.cause != observed.cause)
     report(bench, scenario, "CAUSE", std::to_string(expected.cause), std::to_string(observed.cause));
@@ -297,7 +298,7 @@ bool compare(Bench &bench, const Scenario &scenario, const Expected &expected, c
     report(bench, scenario, "ERROR_PC", std::to_string(expected.error_pc), std::to_string(observed.error_pc));
 
   if (scenario.check_line_cycles) {
-    if (expected.line_cycles.size() != observed.line_cycles.size())
+    if (!ports_only && expected.line_cycles.size() != observed.line_cycles.size())
       report(bench, scenario, "number of lines", std::to_string(expected.line_cycles.size()),
              std::to_string(observed.line_cycles.size()));
     size_t lines = std::min(expected.line_cycles.size(), observed.line_cycles.size());

@@ -4,6 +4,9 @@
 #include <string>
 
 #include "top_tests.h"
+#ifdef FBD_ACTIVITY
+#include "fbd_activity.h"
+#endif
 
 namespace fbd {
 namespace top {
@@ -76,6 +79,9 @@ int main(int argc, char **argv) {
   uint64_t cycles = 0;
   {
     fbd::tb::Bench bench(name, seed, argc, argv);
+#ifdef FBD_ACTIVITY
+    fbd::netlist::ActivityWindows activity(bench);
+#endif
     try {
       bench.power_on_reset();
       found->function(bench);

@@ -505,6 +505,25 @@ void refline(Bench &bench, const Run &run, const std::string &name) {
     if (dma.transfers() == 0) bench.fail("no DMA transfer ran during the frame");
   }
 
+  // pixel check against the NumPy and SciPy reference
+  std::vector<uint16_t> output;
+  for (const auto &beat : observed.output) output.insert(output.end(), beat.data, beat.data + 8);
+  write_raw(stem + "_in.raw", codes);
+  write_raw(stem + "_out.raw", output);
+  int chroma_fields[5] = {chroma_taps[0], chroma_taps[1], chroma_taps[2], chroma_taps[3], chroma_shift};
+  std::ostringstream command;
+  command << root << "/dv/py/refline_reference.py --input " << stem << "_in.raw --observed " << stem
+          << "_out.raw --width " << run.width << " --lines " << run.lines << " --frames " << run.frames
+          << " --table " << gamma_table << " --matrix-shift " << matrix_shift << " --kernel=" << join(kernel, shape.taps)
+          << " --filter-shift " << filter_shift << " --chroma=" << join(chroma_fields, 5) << " --clamp=" << code_low
+          << "," << code_high;
+  for (int row = 0; row < 3; ++row) command << " --matrix=" << join(matrix[row], 3) << "," << matrix_bias[row];
+  int status = run_python(command.str());
+  if (status != 0) bench.fail("pixel reference check failed (status " + std::to_string(status) + ")");
+
+  // the probes that give the trace and the waits are absent from a netlist build
+  if (tb::ports_only) return;
+
   // cycles from each wfl release to the end of its pass, and the register against them
   std::vector<PassCount> counts = pass_counts(observed, copies);
   uint32_t line_min = UINT32_MAX;
@@ -573,22 +592,6 @@ void refline(Bench &bench, const Run &run, const std::string &name) {
               "flush_min=%u flush_max=%u host_atomics=%zu%s\n",
               label, bench.test().c_str(), static_cast<unsigned long long>(bench.seed()), run.width, threshold,
               lines_seen, line_min, line_max, flush_min, flush_max, traffic.atomics(), wait_figures.str().c_str());
-
-  // pixel check against the NumPy and SciPy reference
-  std::vector<uint16_t> output;
-  for (const auto &beat : observed.output) output.insert(output.end(), beat.data, beat.data + 8);
-  write_raw(stem + "_in.raw", codes);
-  write_raw(stem + "_out.raw", output);
-  int chroma_fields[5] = {chroma_taps[0], chroma_taps[1], chroma_taps[2], chroma_taps[3], chroma_shift};
-  std::ostringstream command;
-  command << root << "/dv/py/refline_reference.py --input " << stem << "_in.raw --observed " << stem
-          << "_out.raw --width " << run.width << " --lines " << run.lines << " --frames " << run.frames
-          << " --table " << gamma_table << " --matrix-shift " << matrix_shift << " --kernel=" << join(kernel, shape.taps)
-          << " --filter-shift " << filter_shift << " --chroma=" << join(chroma_fields, 5) << " --clamp=" << code_low
-          << "," << code_high;
-  for (int row = 0; row < 3; ++row) command << " --matrix=" << join(matrix[row], 3) << "," << matrix_bias[row];
-  int status = run_python(command.str());
-  if (status != 0) bench.fail("pixel reference check failed (status " + std::to_string(status) + ")");
 }
 
 }  // namespace
