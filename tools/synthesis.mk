@@ -13,5 +13,8 @@ elab:
 # full-size synthesis and timing
 include tools/synth.mk
 
+# the netlist in simulation, and from unknown registers through reset
+include tools/netlist.mk
+
 # active and blanking power of the reference line program
 include tools/power.mk
