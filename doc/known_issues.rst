@@ -48,12 +48,13 @@ Targets
        for zero-value writes would take those endpoints off the net. Slow-corner hold (+67.2 ps) and the fast
        corner (setup +1,443.2 ps, hold +8.6 ps) are met, and the core stall path has 32.4% of the period left.
    * - Dynamic power in blanking below 10% of active-line power
-     - Not measured. ``make power`` records the activity of the reference line program at the 4K60 rate
-       (1,000 active cycles and the following 352-cycle ``wfl`` wait) and maps it onto 69,373 of the 69,408
-       registers of the synthesized netlist, but OpenSTA's ``report_power`` ends in a crash on the blanking window
-       and had given no result after 28 minutes on the active window, so the target fails. Register toggles alone
-       fall from 2,408,869 in the active window to 15,792 in blanking, and the clock-gate enables are open 0.2%
-       of the blanking cycles against 4.9% of the active ones. These counts are not a power ratio.
+     - Not measured. ``make power`` now takes the activity from a run of the synthesized netlist itself
+       (``refline_camera_rate``, 300-cycle windows in the active part and in the ``wfl`` wait of one line), and
+       OpenSTA annotates every pin of the netlist from it, but ``report_power`` had given no figure after about
+       50 minutes on a heavily loaded machine, so the target fails. In those windows 9,594 of the 69,552 clock
+       pins of registers and clock gates are clocked in every cycle (the host, output stream, DMA, scalar and
+       fetch units hold most of them), and clock-pin toggles in blanking are 60% of those in the active window.
+       No change to the RTL has been tried for this target yet.
 
 Failing tests
 -------------
@@ -119,6 +120,13 @@ Weaknesses
        clock-gate enable through another register (the reset synchronizers, the loop buffer and the fetch unit
        among them), 7 reads that can pass the end of a three-entry array, and 55 register bits removed as
        constant. They have not been gone through one by one.
-   * - Power flow size
-     - The activity mapping of ``make power`` (``tools/power_activity.py``) is about 400 lines, large for a
-       script around standard tools, because it maps RTL register names onto the netlist's flattened names.
+   * - Netlist test checks the ports only
+     - On the synthesized netlist, ``refline_camera_rate`` compares the output beats, ``CAUSE``, ``ERROR_PC``, the
+       final ``LINE_CYCLES`` and the pixels, but not the issued bundles, register writes, load latencies,
+       per-line cycle counts or data-memory waits, because the probes that report them are not in the netlist.
+       Only that one test runs on the netlist. The RAM macro models hold their read data between reads, where
+       the wrappers' RTL models give x.
+   * - Netlist simulation in Verilator
+     - Verilator 5.052 was stopped by the kernel's out-of-memory handler at 7 GB, 12 minutes into elaborating
+       the full-size netlist on the shared machine, so ``make netlist-sim`` builds the harness with the second
+       simulator's Verilator-compatible front end instead.

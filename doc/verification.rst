@@ -13,6 +13,12 @@ from NumPy and SciPy in ``dv/py``. Units that are hard to reach from the top hav
 The same C++ harness is also built with the second simulator named in ``tools/README.rst`` for the default
 build, and ``make test`` runs a subset of the top-level tests with it (``simulator_top``).
 
+The synthesized full-size netlist runs the reference line program (``refline_camera_rate``) on the same harness,
+built without the probes, so only what the ports show is compared: the output beats, ``CAUSE``, ``ERROR_PC`` and
+the final ``LINE_CYCLES`` against the model and the pixels against the NumPy and SciPy image. The same netlist is
+also started from unknown register values and must leave reset with every valid, ready and interrupt output
+known. ``make netlist-sim`` runs both outside CI, as ``tools/README.rst`` describes.
+
 Every test runs from a random initial state (``+verilator+rand+reset+2`` with a per-test seed), with the bound
 checkers in ``dv/sva`` attached and assertions enabled, and under a cycle watchdog whose expiry fails the test.
 
@@ -184,4 +190,5 @@ mutant, then every row of the mutant table against its testbench, and fails on a
 waiver nor an equivalence proof. CI runs ``make lint elab test coverage mutants-ci``.
 
 ``make refline`` measures the reference line program. ``make model`` runs the two Murphi models of the arbiter,
-and ``make synth`` and ``make power`` run synthesis, timing and power, all outside CI.
+and ``make synth``, ``make netlist-sim`` and ``make power`` run synthesis, timing, the netlist tests and power,
+all outside CI.
