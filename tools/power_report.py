@@ -76,6 +76,8 @@ def main():
             windows[match.group(1)] = [int(value) for value in match.groups()[1:]]
         if set(windows) != set(WINDOWS):
             raise ReportError(f"not both windows in {arguments.windows}")
+        if windows["blanking"][3] != 0:
+            raise ReportError("output beats fall in the blanking window, so it is not in the wfl wait")
         data = {window: collect(arguments.build, window) for window in WINDOWS}
     except ReportError as error:
         print(f"power report: {error}", file=sys.stderr)
