@@ -14,9 +14,9 @@ Features not in this release
      - Effect in this release
    * - Layout and equivalence (``make pnr``)
      - Not passed. The target exists and lays out the whole block at the smallest build. The detailed route
-       of the one run so far ended its repair passes with no violation, but the run had not reached the final
-       extraction and report when this was written, so no slack after extraction, count of unrouted nets or
-       final router check exists. The equivalence checker also refuses the current RTL (exit 2, no answer): the output of the
+       of the one run so far ended its repair passes with no violation, but the out-of-memory killer of the
+       shared machine ended it in the final rule check, before the routed design was written. No routed
+       netlist, slack after extraction, count of unrouted nets or final router check exists. The equivalence checker also refuses the current RTL (exit 2, no answer): the output of the
        core reset synchronizer returns to its own asynchronous clear through ``core_reset_request_n`` in
        ``fbd_top``, and what such a loop does rests on delays. Registering the request before the synchronizer
        removes the loop.
