@@ -22,8 +22,10 @@ Features not in this release
        new data), and ``dma_traffic_program`` still checks data memory against the copy that ``DmaTraffic``
        keeps.
    * - Cover points of the test plan
-     - The design has no covergroups, so the cover points in :doc:`verification` are targeted by named tests
-       but not counted. ``make coverage`` measures lines and branches only.
+     - The corner cases of the requirements, the opcodes, the error causes, loop pushes and branch exits are
+       counted by ``make coverage`` (see :doc:`verification`). The other items of the cover point table, such as
+       the filters through the window, the dot-product bases, the stream formats, DMA bursts and the gated
+       register groups, are targeted by the named tests but not counted.
 
 Targets
 -------
@@ -110,6 +112,15 @@ Weaknesses
      - ``make mutants-ci`` runs in CI. Row 38 is proved equivalent by eqy (``sat``, induction depth 5), and
        rows 6 and 32 survive under their written waivers, because each changes only a reset value that the
        reference manual leaves undefined.
+   * - Waived cover point
+     - The ``BOUND`` bin of the error-cause covergroup is never hit, because the arbiter answers every access
+       within its bound and no program can raise ``BOUND`` on this design. ``error_bound`` checks that no
+       access ends in it. The point is waived in ``dv/coverage/cover_waivers.txt``.
+   * - Cover points and the test list
+     - A cover point counts hits from every run of ``make coverage``, so a point that only one test reaches
+       (the DMA soft reset in traffic followed by a start in the first cycle after it, reached only by
+       ``dma_reset_first_cycle``) is lost if that test leaves the list. The cover modules see the design from
+       inside, so a renamed internal signal breaks their bind.
    * - Coverage figures
      - Verilator counts procedural statements and conditional operators, so continuous assignments are not
        measured. Case items whose body is a ``return`` are never counted by Verilator 5.052 and are excluded

@@ -76,7 +76,7 @@ The status column says what the current test suite does.
      - Status
    * - every scalar and vector opcode issued
      - top-level tests
-     - targeted by ``scalar_alu``, ``scalar_random``, ``vector_dot``, ``vector_random``; not counted
+     - targeted by ``scalar_alu``, ``scalar_random``, ``vector_dot``, ``vector_random``; counted (see below)
    * - every program error cause raised, and two in one bundle (priority)
      - top-level tests, scalar unit
      - every cause by an ``error_*`` test; priority in the scalar testbench
@@ -163,6 +163,84 @@ The status column says what the current test suite does.
    * - a gated register group never changes with its enable low, and takes its value with it high
      - every unit with clock gates
      - checker assertions per gate, in every unit and top-level test
+
+Counted cover points
+--------------------
+
+The corner cases of the requirements and several items of the table above are also written as cover
+properties and covergroups (plain crosses only) in cover modules in ``dv/sva``. Each module is bound into its
+unit as the checkers are, and all of them are compiled into every top-level build. The gamma, data-memory and
+fetch modules are also compiled into the testbenches of those units. ``make coverage`` builds with Verilator's
+user coverage and adds up each cover property and each covergroup bin over instances, builds and tests. It
+prints one line per point with its hits and fails when a point has none, unless
+``dv/coverage/cover_waivers.txt`` names it with a reason. A waived point is also listed in
+:doc:`known_issues`. The cover properties of the checkers are counted in the same way. Of the 224 points,
+223 are hit and one is waived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Counted
+     - Hits (``make coverage``)
+   * - windows at both line ends, width not a multiple of 32
+     - ``window_end_cg`` in ``fbd_window_cover``: window shifts at the left end, the partial last word and the
+       right end of passes whose width is not a multiple of 32, crossed with the pass mode
+     - 9 of 9 bins hit, 18 to 120 each
+   * - gamma inputs at segment edges, zero and full scale
+     - ``gamma_input_cg`` in ``fbd_gamma_cover``: each input lane of a gamma classed as zero, first or last input
+       of a segment, code 4095 (0xfff0) or 0xffff, crossed with the table
+     - 20 of 20 bins hit, 8 to 70,139 each
+   * -
+     - the same covergroup: first and last inputs of a segment crossed with the leading-one position, 4 to 15
+     - 24 of 24 bins hit, 409 to 11,113 each
+   * - table swap with a gamma in flight
+     - cover properties of ``fbd_gamma_cover``: a swap with a gamma in the pop's bundle, with an earlier gamma
+       still reading the tables, and with one in its pipeline
+     - 22, 33, 68
+   * -
+     - a gamma on the new bank in the bundle after the swap while the old one reads, and a shadow write held in
+       the two cycles after a swap
+     - 2, 30
+   * - atomic colliding with a vector store in the same bank
+     - ``atomic_vector_store_cg`` in ``fbd_dmem_cover``: a host atomic in its load or store phase and a waiting
+       vector store of the load-store slot on a shared bank, crossed with test-and-set and fetch-and-add and with
+       the request granted first
+     - by operation 4 of 4 bins hit, 937 to 2,143 each; by grant 4 of 4 bins hit, 220 to 2,906 each
+   * - output back-pressure in the middle of a line
+     - ``backpressure_cg`` in ``fbd_stream_out_cover``: ``tready`` low on the first, a middle and the last beat of
+       a line, with the core's push held or open, and a middle beat released
+     - 6 of 6 bins hit, 19 to 6,661 each; 1,890
+   * - loop exit on a taken branch
+     - ``branch_exit_cg`` in ``fbd_fetch_cover``: a taken branch that leaves one, two or three loops, and where
+       fetch stands in the body (inside it, at a loop-back, at the last iteration)
+     - 6 of 6 bins hit, 39 to 2,492 each
+   * - loop nesting depth 1, 2 and 3, a fourth push, count 0 and 1
+     - ``loop_push_cg`` in ``fbd_fetch_cover``: a push to each level, an overflow and a nesting fault, counts of
+       one and more, and ``cover_loop_count_zero`` in ``fbd_scalar_cover``
+     - 7 of 7 bins hit, 1,183 to 29,981 each; 6
+   * - rst_n in mid-traffic, access in the first cycle after
+     - ``cover_system_reset_in_traffic_first_access`` in ``fbd_top_cover``: traffic in the cycle before ``rst_n``,
+       then a host or stream access in the first cycle out of reset
+     - 12
+   * - core soft reset in mid-traffic, access in the first cycle after
+     - ``cover_core_reset_in_traffic_first_access``: the core running or stream or load-store traffic as the reset
+       begins, then a stream beat, run command or instruction memory access in the first cycle after it
+     - 2
+   * - DMA soft reset in mid-traffic, start in the first cycle after
+     - ``cover_dma_reset_in_traffic_first_start``: a transfer in progress as ``DMA_RESET`` is set, then a
+       ``START`` taken in the first cycle after the drain
+     - 1
+   * - every scalar, vector and pixel opcode issued
+     - ``opcode_cg`` in ``fbd_scalar_cover``
+     - 74 of 74 bins hit, 6 to 28,563 each
+   * - every program error cause raised
+     - ``error_cg`` in ``fbd_scalar_cover``, the first error of a run by cause
+     - 9 of 10 bins hit, ``BOUND`` waived, 0 to 42 each
+   * - checker cover properties
+     - nine in the fetch checker and one in the top checker
+     - all hit, 54 to 137,213
 
 Runs
 ----
