@@ -58,23 +58,7 @@ Targets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``line_width_small``, every build
-     - With ``LINE_WIDTH`` written as 0 the input unit pops a vector of zeros, where the reference manual takes
-       the width as 1 (program ``line_width_0``, seed 1, at 32 lanes: the first pop is expected to write 0x00d2
-       into lane 0 of ``v1`` and writes 0). Widths 1 and ``LANES - 1`` were not reached, because the case stops
-       at the first program that differs.
-   * - ``line_width_max``, every build
-     - With ``LINE_WIDTH`` at ``MAX_LINE + 1`` the input unit does not frame a line as ``MAX_LINE`` pixels. At
-       ``l32r5m4096``, seed 1, the run at 4,096 matches the model and NumPy, and at 4,097 the pops of the second
-       line write zeros (write 128 to ``v0``) and 16,190 of 20,480 output pixels differ from NumPy.
-
-Both failures were seen on the RTL of this branch, alone and merged with commit cba7377 (the DMA system range
-check). The later RTL change that samples the width once per line in each unit was not run against them.
+No test is marked ``xfail``.
 
 Weaknesses
 ----------
