@@ -37,6 +37,7 @@ module fbd_stream_in_formal
   ) u_stream_in (
       .clk                             (clk),
       .rst_n                           (rst_n),
+      .test_mode                       (1'b0),
       .s_axis_tvalid                   (s_axis_tvalid),
       .s_axis_tready                   (s_axis_tready),
       .s_axis_tdata                    (s_axis_tdata),

@@ -31,6 +31,7 @@ module fbd_window_formal
   ) u_window (
       .clk                     (clk),
       .rst_n                   (rst_n),
+      .test_mode               (1'b0),
       .scalar_core_stall       (scalar_core_stall),
       .scalar_window_adv_e     (scalar_window_adv_e),
       .scalar_window_adv_mode_e(scalar_window_adv_mode_e),

@@ -16,6 +16,8 @@ prep -top fbd_host_gamma_formal
 host_gamma.f
 ../../../rtl/fbd_pkg.sv
 ../../../rtl/host/fbd_axil_slave.sv
+../../../rtl/host/fbd_host_ctrl_regs.sv
+../../../rtl/host/fbd_host_dma_regs.sv
 ../../../rtl/host/fbd_host_regs.sv
 ../../../rtl/host/fbd_host_imem.sv
 ../../../rtl/host/fbd_host_dmem.sv
