@@ -39,14 +39,16 @@ Targets
        ``LINE_CYCLES`` counts them up to the next ``wfl``, as the reference manual specifies. The test times
        that line from the trace instead.
    * - Timing at 2.778 ns, slow corner
-     - Missed by 33.1 ps after two attempts. ``make synth`` gives a worst setup slack of -33.1 ps at the slow
-       corner (22 endpoints, total -350.1 ps) on ideal clocks with wires estimated by fan-out. Every failing path
-       runs from the host's shadow-write data register to the gamma zero-value registers, through the net that
-       also feeds the data pins of every gamma table macro. There is no logic on it, and it is not buffered
-       before placement. The first attempt (a registered shadow write alone) was withdrawn, and the second
-       (the registered host write stage) brought the slack from -1,170.9 ps to -33.1 ps. A dedicated register
-       for zero-value writes would take those endpoints off the net. Slow-corner hold (+67.2 ps) and the fast
-       corner (setup +1,443.2 ps, hold +8.6 ps) are met, and the core stall path has 32.4% of the period left.
+     - Missed by 33.9 ps. ``make synth`` on commit ``00c9131`` gives a worst setup slack of -33.9 ps at the slow corner
+       (one endpoint) on ideal clocks with wires estimated by fan-out, with hold at +65.4 ps and the fast corner at
+       +1,400.0 ps setup and +5.0 ps hold. The zero-value registers of the gamma tables have their own write register
+       and the table data pins a register that does not read itself back, which brought the pixel unit from -34.3 ps to
+       +359.5 ps and the host from +5.7 ps to +677.1 ps. The failing path starts at the core reset synchronizer, whose
+       output drives 440 loads through one unbuffered inverter (1,019.6 ps), and runs through the host's halted check
+       and the instruction-memory ready into the credit adder of the DMA buffer (``u_dma/u_buffer.credit[6]``). A credit
+       select tried on that commit was shared back into the adder by synthesis and has been taken out again. The host
+       and the data memory now read the core reset as data from a kept copy of the synchronizer's last stage. The timing
+       run of that revision had not finished when this list was last updated, so its figure is not known.
    * - Dynamic power in blanking below 10% of active-line power
      - Not measured. ``make power`` records the activity of the reference line program at the 4K60 rate
        (1,000 active cycles and the following 352-cycle ``wfl`` wait) and maps it onto 69,373 of the 69,408

@@ -28,6 +28,10 @@ through ``host_dmem_core_reset`` and ``host_dmem_dma_reset``. ``fbd_fetch``, ``f
 FIFO of ``fbd_stream_out`` use ``core_rst_n``. ``fbd_host`` and the output register of ``fbd_stream_out`` use
 ``system_rst_n``.
 
+Each synchronizer also drives ``rst_n_data``, a kept copy of its last stage. ``fbd_host`` and
+``host_dmem_core_reset`` read the core reset as data from that copy (``core_rst_n_data``), because ``core_rst_n``
+drives the reset pins of the whole core domain and is not buffered before placement.
+
 Pipeline stages
 ---------------
 
