@@ -39,16 +39,10 @@ Targets
        ``LINE_CYCLES`` counts them up to the next ``wfl``, as the reference manual specifies. The test times
        that line from the trace instead.
    * - Timing at 2.778 ns, slow corner
-     - Missed by 33.9 ps. ``make synth`` on commit ``00c9131`` gives a worst setup slack of -33.9 ps at the slow corner
-       (one endpoint) on ideal clocks with wires estimated by fan-out, with hold at +65.4 ps and the fast corner at
-       +1,400.0 ps setup and +5.0 ps hold. The zero-value registers of the gamma tables have their own write register
-       and the table data pins a register that does not read itself back, which brought the pixel unit from -34.3 ps to
-       +359.5 ps and the host from +5.7 ps to +677.1 ps. The failing path starts at the core reset synchronizer, whose
-       output drives 440 loads through one unbuffered inverter (1,019.6 ps), and runs through the host's halted check
-       and the instruction-memory ready into the credit adder of the DMA buffer (``u_dma/u_buffer.credit[6]``). A credit
-       select tried on that commit was shared back into the adder by synthesis and has been taken out again. The host
-       and the data memory now read the core reset as data from a kept copy of the synchronizer's last stage. The timing
-       run of that revision had not finished when this list was last updated, so its figure is not known.
+     - Met before placement. ``make synth`` on commit ``b65c8c6`` gives a worst setup slack of +336.6 ps and a worst
+       hold slack of +70.9 ps at the slow corner, and +1,390.7 ps setup and +8.6 ps hold at the fast corner, on ideal
+       clocks with wires estimated by fan-out. The layout will add wire and buffer delay to every path, and no routed
+       figure exists yet.
    * - Dynamic power in blanking below 10% of active-line power
      - Not measured. ``make power`` records the activity of the reference line program at the 4K60 rate
        (1,000 active cycles and the following 352-cycle ``wfl`` wait) and maps it onto 69,373 of the 69,408
