@@ -46,14 +46,10 @@ Targets
        ``LINE_CYCLES`` counts them up to the next ``wfl``, as the reference manual specifies. The test times
        that line from the trace instead.
    * - Timing at 2.778 ns, slow corner
-     - Missed by 33.1 ps after two attempts. ``make synth`` gives a worst setup slack of -33.1 ps at the slow
-       corner (22 endpoints, total -350.1 ps) on ideal clocks with wires estimated by fan-out. Every failing path
-       runs from the host's shadow-write data register to the gamma zero-value registers, through the net that
-       also feeds the data pins of every gamma table macro. There is no logic on it, and it is not buffered
-       before placement. The first attempt (a registered shadow write alone) was withdrawn, and the second
-       (the registered host write stage) brought the slack from -1,170.9 ps to -33.1 ps. A dedicated register
-       for zero-value writes would take those endpoints off the net. Slow-corner hold (+67.2 ps) and the fast
-       corner (setup +1,443.2 ps, hold +8.6 ps) are met, and the core stall path has 32.4% of the period left.
+     - Met before placement. ``make synth`` on commit ``b65c8c6`` gives a worst setup slack of +336.6 ps and a worst
+       hold slack of +70.9 ps at the slow corner, and +1,390.7 ps setup and +8.6 ps hold at the fast corner, on ideal
+       clocks with wires estimated by fan-out. The layout will add wire and buffer delay to every path, and no routed
+       figure exists yet.
    * - Dynamic power in blanking below 10% of active-line power
      - Not measured. ``make power`` now takes the activity from a run of the synthesized netlist itself
        (``refline_camera_rate``, 300-cycle windows in the active part and in the ``wfl`` wait of one line), and
