@@ -517,7 +517,7 @@ FIFOs and the stream units' line state, but not the control registers, the host 
 register. While it is held, ``s_axis_tready`` is low, the core is halted and a run command is ignored. When it is
 released, ``STATUS.CORE_RESET`` stays 1 and a run command is ignored until the data memory holds no request and
 no table entry of the load-store port, so that the first access after the reset meets its bound. The core enters
-its reset in the cycle after the one in which ``bvalid`` of the setting write rises. It leaves its reset three
+its reset in the cycle after the one in which ``bvalid`` of the setting write rises. It leaves its reset two
 cycles after the later of the cycle in which ``bvalid`` of the clearing write rises and the cycle after the data
 memory reports the load-store port idle, and it accepts a run command in the next cycle.
 

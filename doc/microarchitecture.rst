@@ -21,10 +21,12 @@ Resets
 ------
 
 ``fbd_top`` passes ``rst_n`` through ``fbd_reset_sync`` to get ``system_rst_n``. The core reset
-``core_rst_n`` is the output of a second synchronizer whose input is the request register
+``core_rst_n`` is the output of a one-stage synchronizer whose input is the request register
 ``core_reset_request_n_q``, reset by ``system_rst_n``. The register falls in the cycle after ``CTRL.CORE_RESET`` is
 set, and rises once the bit is clear and a registered copy of ``dmem_host_core_idle`` is high. A flop therefore
-drives the synchronizer's asynchronous input, with no gate between them. ``fbd_dmem`` is reset
+drives the synchronizer's asynchronous input, with no gate between them. One stage is enough because the request
+is already a register of ``clk``, and a second would release the core too late for a host write to instruction
+memory in the first cycle after ``rst_n``. ``fbd_dmem`` is reset
 by ``system_rst_n`` and learns of the core and DMA soft resets through ``host_dmem_core_reset`` and ``host_dmem_dma_reset``. ``fbd_fetch``, ``fbd_scalar``, ``fbd_vector``, ``fbd_window``, ``fbd_stream_in`` and the
 FIFO of ``fbd_stream_out`` use ``core_rst_n``. ``fbd_host`` and the output register of ``fbd_stream_out`` use
 ``system_rst_n``.

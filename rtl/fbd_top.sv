@@ -244,7 +244,12 @@ module fbd_top
     end
   end
 
-  fbd_reset_sync u_core_reset_sync (
+  // The request is already a register of this clock, so one stage is enough to drive the reset pins. A second
+  // stage would release the core a cycle later, too late for a host write to instruction memory in the first
+  // cycle after rst_n.
+  fbd_reset_sync #(
+      .STAGES(1)
+  ) u_core_reset_sync (
       .clk       (clk),
       .rst_n_in  (core_reset_request_n_q),
       .rst_n_out (core_rst_n),

@@ -160,7 +160,7 @@ TOP_TEST(core_reset_first_cycle) {
   bench.note("response latency: register write " + std::to_string(write_latency) + ", instruction memory read " +
              std::to_string(read_latency) + ", refused " + std::to_string(refused_latency));
 
-  // A run command is accepted from the fourth cycle after bvalid of the clearing write rises (the data memory is
+  // A run command is accepted from the third cycle after bvalid of the clearing write rises (the data memory is
   // idle), which is where the core and the input stream start. Round 0 aims a run command and a read at the cycle
   // before. The run there needs a write answered one cycle after its handshake, because it follows the clearing
   // write on the one write channel. A read is refused where even its answered form would take effect before the
@@ -187,7 +187,7 @@ TOP_TEST(core_reset_first_cycle) {
     auto release = [&, early, place_run, place_read, round](Bench &target) {
       uint64_t handshake = target.cycle() + 4;
       uint64_t clear_response = handshake + write_latency;
-      uint64_t first = clear_response + 4;
+      uint64_t first = clear_response + 3;
       // a run behind the clearing write on the one write channel cannot be answered before this
       uint64_t run_response = std::max(early ? first - 1 : first, clear_response + 1 + write_latency);
       uint64_t read_handshake =
