@@ -157,9 +157,6 @@ Weaknesses
    * - Constant load-store size bit
      - The load-store unit issues words and vectors only, so the low size bit of its request is removed as
        constant.
-   * - Power flow size
-     - The activity mapping of ``make power`` (``tools/power_activity.py``) is about 400 lines, large for a
-       script around standard tools, because it maps RTL register names onto the netlist's flattened names.
    * - Assumptions of the formal proofs
      - The staging buffer proof assumes that the reader and the target stage push only into reserved slots, and
        the reader and writer proofs assume that a command reaches them only when idle. No proof covers these, and
@@ -169,6 +166,18 @@ Weaknesses
      - Planted faults in the staging buffer's credits and read launch, the writer's buffered-beat check and the
        input FIFO's ready flag make their k-induction proofs end undecided, not with a counterexample within the
        induction depth. ``make formal`` fails on them, but gives no trace to debug from.
+   * - Input beats at the start of a core soft reset
+     - The core enters its soft reset in the cycle after ``bvalid`` of the setting write, because the request is
+       registered before its synchronizer. A beat accepted on ``s_axis`` in the cycle ``bvalid`` rises is taken
+       into the input FIFO and then cleared with it. No test places a beat in that cycle.
+   * - Kept copy of the reset synchronizer
+     - The host and the data memory read the core reset as data from a copy of the synchronizer's last stage, so
+       that the unbuffered reset net does not reach the DMA credit path. The copy carries a ``keep`` attribute,
+       the only synthesis attribute in the RTL, and its effect was checked with the synthesis tool in use only.
+       The system reset synchronizer carries an unread copy too.
+   * - Byte merge function
+     - ``fbd_host_ctrl_regs.sv`` and ``fbd_host_dma_regs.sv`` each hold a copy of the small byte-merge function
+       of a register write.
    * - Netlist test checks the ports only
      - On the synthesized netlist, ``refline_camera_rate`` compares the output beats, ``CAUSE``, ``ERROR_PC``, the
        final ``LINE_CYCLES`` and the pixels, but not the issued bundles, register writes, load latencies,
