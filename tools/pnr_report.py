@@ -15,7 +15,7 @@ SUMMARY = re.compile(r"^(\w+) (\S+)$")
 DRC_HEADER = re.compile(r"^violation type: (.+)$")
 DRC_DETAIL = re.compile(r"^(srcs:|congestion information:|bbox = |comment:)")
 ROUTER_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
-SYNTH_CELL = re.compile(r"^\s*(fakeram\w+|fakeregfile\w+|ICG\w+) \S+ \($", re.MULTILINE)
+SYNTH_CELL = re.compile(r"^\s*(fakeram\w+|fakeregfile\w+|ICG\w+) \S+\s+\($", re.MULTILINE)
 VERDICT = re.compile(r"\[eqcheck\] Verdict: (.*)$")
 
 
