@@ -12,14 +12,19 @@ Features not in this release
 
    * - Item
      - Effect in this release
-   * - Layout and equivalence (``make pnr``)
-     - Not passed. The target exists and lays out the whole block at the smallest build. The detailed route
-       of the one run so far ended its repair passes with no violation, but the out-of-memory killer of the
-       shared machine ended it in the final rule check, before the routed design was written. No routed
-       netlist, slack after extraction, count of unrouted nets or final router check exists. The equivalence checker also refuses the current RTL (exit 2, no answer): the output of the
-       core reset synchronizer returns to its own asynchronous clear through ``core_reset_request_n`` in
-       ``fbd_top``, and what such a loop does rests on delays. Registering the request before the synchronizer
-       removes the loop.
+   * - Equivalence of the routed netlist (``make pnr``)
+     - Not passed after two attempts. The layout of the whole block at the smallest build meets its criteria
+       (every net routed, no router violation, no negative slack at WC or BC at 2.778 ns, see the README). The
+       equivalence checker then found a difference at ``s_axis_tready`` four cycles from its start state (exit 1),
+       with 619 registers of the two designs left unpaired and a hint that the system reset synchronizer's last
+       stage has no partner of its own, because its kept data copy holds the same function. Whether the
+       difference comes from that pairing or from the design is not decided. The synthesized netlist of the same
+       run, before layout, also differs from the reference (at ``s_axil_rresp[1]``, 18 cycles in, with 616
+       registers unpaired and a hint on the core reset request register), which points at the pairing of
+       synthesis and reference rather than at the layout. The full-size synthesized netlist
+       passes the reference line program in simulation (``make netlist-sim``), which is not a proof. The first
+       attempt was refused (exit 2) while the core reset request still returned to the synchronizer's clear
+       through a gate.
    * - DMA timing in the reference model
      - The bundle-level model holds the DMA registers, the start checks and the result of a transfer, but no bus
        timing. A test applies a transfer to the model when it sees ``BUSY`` fall, the cycle of a drain end comes
@@ -45,16 +50,17 @@ Targets
        traffic (``make refline``). The last line of a frame runs the two flush passes of the chroma ring, and its
        ``LINE_CYCLES`` counts them up to the next ``wfl``, as the reference manual specifies. The test times
        that line from the trace instead.
-   * - Timing at 2.778 ns, slow corner
-     - Met before placement. ``make synth`` on commit ``b65c8c6`` gives a worst setup slack of +336.6 ps and a worst
-       hold slack of +70.9 ps at the slow corner, and +1,390.7 ps setup and +8.6 ps hold at the fast corner, on ideal
-       clocks with wires estimated by fan-out. The layout will add wire and buffer delay to every path, and no routed
-       figure exists yet.
+   * - Timing at 2.778 ns at both corners
+     - Met before placement. ``make synth`` on commit ``f91f0c0`` gives a worst setup slack of +427.8 ps and a worst
+       hold slack of +70.9 ps at the slow corner, and +1,369.9 ps setup and +10.1 ps hold at the fast corner, on
+       ideal clocks with wires estimated by fan-out. No routed figure exists (see Layout and equivalence).
    * - Dynamic power in blanking below 10% of active-line power
      - Not measured. ``make power`` now takes the activity from a run of the synthesized netlist itself
        (``refline_camera_rate``, 300-cycle windows in the active part and in the ``wfl`` wait of one line), and
-       OpenSTA annotates every pin of the netlist from it, but ``report_power`` had given no figure after about
-       50 minutes on a heavily loaded machine, so the target fails. In those windows 9,594 of the 69,552 clock
+       OpenSTA annotates every pin of the netlist from it (2,319,615 pin activities on commit ``f91f0c0``), but
+       ``report_power`` gave no figure in either of two runs: after about 50 minutes on a heavily loaded machine,
+       and after more than 30 minutes at a full core per window on a lightly loaded one. The target is therefore
+       missed after two attempts. In those windows 9,594 of the 69,552 clock
        pins of registers and clock gates are clocked in every cycle (the host, output stream, DMA, scalar and
        fetch units hold most of them), and clock-pin toggles in blanking are 60% of those in the active window.
        No change to the RTL has been tried for this target yet.
@@ -166,6 +172,11 @@ Weaknesses
      - Planted faults in the staging buffer's credits and read launch, the writer's buffered-beat check and the
        input FIFO's ready flag make their k-induction proofs end undecided, not with a counterexample within the
        induction depth. ``make formal`` fails on them, but gives no trace to debug from.
+   * - Padding after a start-of-frame beat in mid-line
+     - A copy of the RTL in which the input unpacker does not start padding when a beat with ``tuser[0]`` ends a
+       line early (``fbd_unpacker.sv``, the first ``padding_next = 1'b1``) passed the stream unit testbench. The
+       fault ran by mistake, as mutant row 9 placed on a line that the ``test_mode`` port had moved into its
+       place. The top-level tests were not run against that copy.
    * - Input beats at the start of a core soft reset
      - The core enters its soft reset in the cycle after ``bvalid`` of the setting write, because the request is
        registered before its synchronizer. A beat accepted on ``s_axis`` in the cycle ``bvalid`` rises is taken

@@ -29,8 +29,8 @@ reads each stored line once per pass.
 
 This is release 1.0 of the block. Every unit of the architecture is built and tested at the top level, and the
 figures below were measured on the commit that carries this README, except where a row names another. The
-release misses two sign-off items, the layout and the power target, which are listed with their best figures in
-`doc/known_issues.rst`.
+release misses two sign-off items, the equivalence proof of the routed netlist and the power target, which are
+listed with their best figures in `doc/known_issues.rst`.
 
 ## Features
 
@@ -92,14 +92,14 @@ Every figure names the command that measured it. `make test` runs each of the te
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
-| Unit and top-level tests | @TESTS@ | `make test` |
+| Unit and top-level tests | 315 passed, 0 failed, none marked as a known failure | `make test` |
 | Reference line program at 3,840 pixels (target at most 2,400 cycles) | 2,314 cycles on every line, seed and pixel pattern, at the 4K60 source rate and under host and DMA traffic | `make refline` |
 | Longest data-memory waits in the reference line program under host and DMA traffic (core load, core store, host atomic, DMA write) | 6, 4, 7 and 5 cycles against bounds of 7, 6, 18 and 6, over 54 lines of 6 runs | `make refline` |
 | Longest data-memory waits under random arbiter traffic (core vector load, store, atomic) | 6, 5 and 11 cycles against bounds of 7, 6 and 18 | `dv/unit/dmem/run.sh` (`make test`) |
 | Gamma error over every 12-bit input, BT.709 OETF | 0.8174 LSB (limit 1) | `python3 dv/py/gamma_accuracy.py` (run by `make test` through `unit_pixel`) |
 | Gamma error over every 12-bit input, power 1/2.4 | 0.7015 LSB (limit 1) | as above |
-| Line and branch coverage of the RTL | @COVERAGE@ | `make coverage` |
-| Cover points (the requirements' corner cases, opcodes, error causes, loop pushes and exits) | @COVER@ | `make coverage` |
+| Line and branch coverage of the RTL | 100% of lines (2,367) and 99.8% of branches (1,153 of 1,155), 65 written exclusions | `make coverage` |
+| Cover points (the requirements' corner cases, opcodes, error causes, loop pushes and exits) | 224 cover points, 223 hit, 1 waived with its reason | `make coverage` |
 | Formal proofs | 18 of 18 proved, all unbounded (abc pdr, or k-induction at depth 4) | `make formal` |
 | Mutant table (deliberate test bugs in copies of the RTL) | @MUTANTS@ | `make mutants-ci` |
 | Worst setup and hold slack at the slow corner, full size, before placement | +427.8 ps setup and +70.9 ps hold at 2.778 ns, met (commit `f91f0c0`) | `make synth` |
@@ -108,9 +108,9 @@ Every figure names the command that measured it. `make test` runs each of the te
 | Cells, registers, area and clock gates at full size | 479,254 cells, 70,321 registers, 166,853 um2, 144 clock gates | `make synth` |
 | Reference line program on the synthesized full-size netlist (`refline_camera_rate`, seed 1) | passed: 28,788 cycles, 6 lines, every pixel and output beat as in the RTL test (commit `f91f0c0`, netlist built by the second simulator) | `make netlist-sim` |
 | Full-size netlist from unknown register values in the second simulator | passed: every valid, ready, `irq` and status output known in the 64 cycles after 16 cycles of reset | `make netlist-sim` |
-| Dynamic power in blanking against the active line (target below 10%) | @POWER@ | `make power` |
-| Layout of the whole block at `LANES=16`, `WIN_ROWS=3`, `MAX_LINE=2048` | @PNR@ | `make pnr` |
-| Equivalence of the routed netlist with the RTL | @EQ@ | `make pnr` |
+| Dynamic power in blanking against the active line (target below 10%) | not measured: OpenSTA annotates every pin from the netlist run but `report_power` gives no figure within 30 minutes (see known issues) | `make power` |
+| Layout of the whole block at `LANES=16`, `WIN_ROWS=3`, `MAX_LINE=2048` | every net routed (341,107), no router violation, worst slack at WC +69.2 ps setup and +34.5 ps hold, at BC +1,136.0 ps setup and +7.4 ps hold at 2.778 ns, 21 minutes (commit `f91f0c0`) | `make pnr` |
+| Equivalence of the routed netlist with the RTL | not passed: the checker reports a difference at `s_axis_tready` with 619 registers unpaired, undecided between a pairing fault and a design fault (see known issues) | `make pnr` |
 
 The formal proofs run at small sizes: the FIFO at a depth of four, the window at 16 and 32 lanes with three rows
 and lines of four words, the input stream FIFO at 16 lanes, the output stream FIFO and the arbiter at 16 and 32
