@@ -130,7 +130,7 @@ Weaknesses
      - A DMA drain ends one cycle after its last response, because the engine's busy and drain flags are
        registered. The DMA chapter states the cycle.
    * - Mutants
-     - ``make mutants-ci`` runs in CI. Row 38 is proved equivalent by eqy (``sat``, induction depth 5), and
+     - ``make mutants-ci`` runs in CI on 45 rows, of which 42 are killed. Row 38 is proved equivalent by eqy (``sat``, induction depth 5), and
        rows 6 and 32 survive under their written waivers, because each changes only a reset value that the
        reference manual leaves undefined.
    * - Waived cover point
