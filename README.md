@@ -101,7 +101,7 @@ Every figure names the command that measured it. `make test` runs each of the te
 | Line and branch coverage of the RTL | 100% of lines (2,367) and 99.8% of branches (1,153 of 1,155), 65 written exclusions | `make coverage` |
 | Cover points (the requirements' corner cases, opcodes, error causes, loop pushes and exits) | 224 cover points, 223 hit, 1 waived with its reason | `make coverage` |
 | Formal proofs | 18 of 18 proved, all unbounded (abc pdr, or k-induction at depth 4) | `make formal` |
-| Mutant table (deliberate test bugs in copies of the RTL) | 45 rows across ten units: 42 killed, 1 proved equivalent (eqy), 2 survived under written waivers | `make mutants-ci` |
+| Mutant table (deliberate test bugs in copies of the RTL) | 45 rows across nine units: 42 killed, 1 proved equivalent (eqy), 2 survived under written waivers | `make mutants-ci` |
 | Worst setup and hold slack at the slow corner, full size, before placement | +427.8 ps setup and +70.9 ps hold at 2.778 ns, met (commit `f91f0c0`) | `make synth` |
 | Worst setup and hold slack at the fast corner, full size, before placement | +1,369.9 ps setup and +10.1 ps hold, met (commit `f91f0c0`) | `make synth` |
 | Core stall path at the slow corner | +1,023.4 ps (36.8% of the period left) | `make synth` |
