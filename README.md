@@ -28,7 +28,7 @@ reads each stored line once per pass.
 ## Release
 
 This is release 1.0 of the block. Every unit of the architecture is built and tested at the top level, and the
-figures below were measured on the commit that carries this README, except where a row names another. The
+figures below were measured on the RTL of this commit, except where a row names an earlier commit. The
 release misses two sign-off items, the equivalence proof of the routed netlist and the power target, which are
 listed with their best figures in `doc/known_issues.rst`.
 
