@@ -427,4 +427,11 @@ package fbd_pkg;
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
 
+  // register write with a byte mask
+  function automatic logic [AXIL_DATA_BITS-1:0] merge_bytes(
+      input logic [AXIL_DATA_BITS-1:0] current, input logic [AXIL_DATA_BITS-1:0] data,
+      input logic [AXIL_DATA_BITS-1:0] mask);
+    return (current & ~mask) | (data & mask);
+  endfunction
+
 endpackage

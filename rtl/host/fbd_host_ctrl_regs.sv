@@ -75,12 +75,6 @@ module fbd_host_ctrl_regs
   logic   [      IRQ_BITS-1:0] irq_events;
   logic   [    ERROR_BITS-1:0] error_events;
 
-  function automatic logic [AXIL_DATA_BITS-1:0] merge_bytes(
-      input logic [AXIL_DATA_BITS-1:0] current, input logic [AXIL_DATA_BITS-1:0] data,
-      input logic [AXIL_DATA_BITS-1:0] mask);
-    return (current & ~mask) | (data & mask);
-  endfunction
-
   assign host_write = regs_ctrl_write;
   assign host_word = regs_ctrl_word;
   assign host_ones = regs_ctrl_wdata & regs_ctrl_mask;

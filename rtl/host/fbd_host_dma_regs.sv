@@ -52,12 +52,6 @@ module fbd_host_dma_regs
   logic                                 dma_ctrl_write;
   logic                                 dma_failed;
 
-  function automatic logic [AXIL_DATA_BITS-1:0] merge_bytes(
-      input logic [AXIL_DATA_BITS-1:0] current, input logic [AXIL_DATA_BITS-1:0] data,
-      input logic [AXIL_DATA_BITS-1:0] mask);
-    return (current & ~mask) | (data & mask);
-  endfunction
-
   assign host_write = regs_channel_write;
   assign host_word = regs_channel_word;
   assign host_ones = regs_channel_wdata & regs_channel_mask;

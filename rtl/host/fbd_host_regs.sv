@@ -199,12 +199,6 @@ module fbd_host_regs
   logic                                  core_in_reset;
   logic                                  unused_bits;
 
-  function automatic logic [AXIL_DATA_BITS-1:0] merge_bytes(
-      input logic [AXIL_DATA_BITS-1:0] current, input logic [AXIL_DATA_BITS-1:0] data,
-      input logic [AXIL_DATA_BITS-1:0] mask);
-    return (current & ~mask) | (data & mask);
-  endfunction
-
   function automatic logic [AXIL_DATA_BITS-1:0] coef_word(input coef_set_t set,
                                                           input logic [2:0] word);
     unique case (word)
