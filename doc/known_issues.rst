@@ -186,9 +186,6 @@ Weaknesses
        that the unbuffered reset net does not reach the DMA credit path. The copy carries a ``keep`` attribute,
        the only synthesis attribute in the RTL, and its effect was checked with the synthesis tool in use only.
        The system reset synchronizer carries an unread copy too.
-   * - Byte merge function
-     - ``fbd_host_ctrl_regs.sv`` and ``fbd_host_dma_regs.sv`` each hold a copy of the small byte-merge function
-       of a register write.
    * - Netlist test checks the ports only
      - On the synthesized netlist, ``refline_camera_rate`` compares the output beats, ``CAUSE``, ``ERROR_PC``, the
        final ``LINE_CYCLES`` and the pixels, but not the issued bundles, register writes, load latencies,
