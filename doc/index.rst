@@ -13,3 +13,6 @@ Frostburg-DSP
    verification
    design_review
    known_issues
+   tnr
+   tnr_interface
+   tnr_microarchitecture
