@@ -55,9 +55,10 @@ Reference frames lie in system memory in the stream's format. Beat ``b`` of line
 ``MV_BASE + r * MV_PITCH + 2 * b``. A motion field row is ``ceil(Wb / 8)`` beats, and the vectors past ``Wb``
 in its last beat are written as zero. Every write has all strobes set.
 
-Two reference buffers and two motion field buffers are used alternately. A frame-select bit is cleared by reset
-and soft reset and toggles at every frame start. A frame writes buffer 0 (``REF_BASE0``, ``MV_BASE0``) when the
-bit is 0 and buffer 1 when it is 1, and reads the other buffer.
+Two reference buffers and two motion field buffers are used alternately. The first frame after a reset or soft
+reset writes buffer 0 (``REF_BASE0``, ``MV_BASE0``), the next frame buffer 1, and so on, every frame start
+changing buffers whether or not the frame writes. A frame reads the buffer it does not write. A rise of
+``CTRL.ENABLE`` does not change the order.
 
 Frames and registers
 --------------------
@@ -251,15 +252,16 @@ Errors
      - block rows from ``max(0, q - 1)`` on are passed through, with the same status
    * - write response error on reference line ``L`` or motion field row ``q``
      - ``STATUS.WRITE_ERROR`` is set and ``WRITE_ERROR_ADDRESS`` takes the burst's address if the bit was clear.
-       The next frame treats line ``L`` or row ``q`` as a read error of its own
+       The next frame passes rows through as if line ``L`` or row ``q`` had a read error, without setting
+       ``STATUS.READ_ERROR``
    * - line shorter than ``WIDTH`` (``tlast`` early)
      - padded to ``WIDTH`` by repeating its last pixel (``Y3`` for luma, ``Cb2`` and ``Cr2`` for chroma),
        ``STATUS.LINE_ERROR``
-   * - line longer than ``WIDTH``
-     - beats past ``WIDTH / 4`` dropped up to and including ``tlast``, ``STATUS.LINE_ERROR``
+   * - line longer than ``WIDTH`` (no ``tlast`` on beat ``WIDTH / 4 - 1``)
+     - the line ends with that beat, later beats are dropped up to and including ``tlast``, ``STATUS.LINE_ERROR``
    * - frame start before ``HEIGHT`` lines
-     - a line in progress is padded as above, then the frame is completed by repeating its last line, so every
-       output frame is ``WIDTH`` x ``HEIGHT``, ``STATUS.FRAME_ERROR``
+     - a line in progress is padded as above (``STATUS.LINE_ERROR``), then the frame is completed by repeating its
+       last line, so every output frame is ``WIDTH`` x ``HEIGHT``, ``STATUS.FRAME_ERROR``
    * - beats between the last line of a frame and the next frame start, or before the first frame start
      - dropped, ``STATUS.FRAME_ERROR``
    * - register write out of range
