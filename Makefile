@@ -15,6 +15,18 @@ LINT_CONFIGS ?= \
 	LANES=16,WIN_ROWS=3,MAX_LINE=2048 \
 	LANES=32,WIN_ROWS=7,MAX_LINE=8192
 
+TNR_TOP := fbd_tnr_top
+TNR_DESIGN_LIST := rtl/fbd_tnr_top.f
+TNR_CHECKER_LIST := dv/sva/tnr_checkers.f
+TNR_LINT_WAIVERS := rtl/tnr/lint_waivers.vlt
+
+# temporal denoiser builds
+TNR_LINT_CONFIGS ?= \
+	MAX_LINE=4096,RANGE_Y=4 \
+	MAX_LINE=2048,RANGE_Y=4 \
+	MAX_LINE=8192,RANGE_Y=4 \
+	MAX_LINE=4096,RANGE_Y=8
+
 comma := ,
 config_params = $(addprefix -G,$(subst $(comma), ,$(1)))
 
@@ -29,6 +41,12 @@ lint:
 			$(LINT_WAIVERS) -f $(DESIGN_LIST) -f $(CHECKER_LIST)$(newline)\
 		$(SLANG) -q -Werror --top $(TOP) $(call config_params,$(config)) \
 			-f $(DESIGN_LIST) -f $(CHECKER_LIST)$(newline))
+	$(foreach config,$(TNR_LINT_CONFIGS),\
+		@echo "lint $(TNR_TOP) $(config)"$(newline)\
+		$(VERILATOR) --lint-only -Wall --top-module $(TNR_TOP) $(call config_params,$(config)) \
+			$(TNR_LINT_WAIVERS) -f $(TNR_DESIGN_LIST) -f $(TNR_CHECKER_LIST)$(newline)\
+		$(SLANG) -q -Werror --top $(TNR_TOP) $(call config_params,$(config)) \
+			-f $(TNR_DESIGN_LIST) -f $(TNR_CHECKER_LIST)$(newline))
 
 test:
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --build $(BUILD)
