@@ -112,6 +112,12 @@ by ``rst_n`` only. A core soft reset empties the output FIFO behind it but never
 offered on ``m_axis``, which is held until accepted. The beat formats are in the reference manual, section
 Stream access.
 
+A group of input pixels can be popped three cycles after the handshake of the beat that completes it, which is
+its last beat or the ``tuser[0]`` beat that ends its line early. The zero groups that complete a short line
+follow one per cycle, the k-th of them 3 + k cycles after the handshake of the ``tlast`` or ``tuser[0]`` beat
+that ended the line. Both times hold while the input unit has taken every earlier beat and holds fewer than three
+groups (two waiting for pops and one being assembled), and are later otherwise.
+
 Host slave
 ----------
 
@@ -520,6 +526,9 @@ no table entry of the load-store port, so that the first access after the reset 
 its reset in the cycle after the one in which ``bvalid`` of the setting write rises. It leaves its reset two
 cycles after the later of the cycle in which ``bvalid`` of the clearing write rises and the cycle after the data
 memory reports the load-store port idle, and it accepts a run command in the next cycle.
+Input beats accepted up to and including the cycle in which ``bvalid`` of the setting write rises, and not yet
+consumed by pops, are discarded with the input FIFO, and nothing of them reaches the core or ``m_axis``. From the
+next cycle ``s_axis_tready`` is low until the reset ends, and a beat offered then is taken after it.
 
 The DMA soft reset (``CTRL.DMA_RESET`` held at 1) starts a drain run by counters that only ``rst_n`` resets. No new
 AR or AW is issued, ``rready`` and ``bready`` stay high and the data is discarded, every AR, AW and W already

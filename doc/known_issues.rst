@@ -172,15 +172,6 @@ Weaknesses
      - Planted faults in the staging buffer's credits and read launch, the writer's buffered-beat check and the
        input FIFO's ready flag make their k-induction proofs end undecided, not with a counterexample within the
        induction depth. ``make formal`` fails on them, but gives no trace to debug from.
-   * - Padding after a start-of-frame beat in mid-line
-     - A copy of the RTL in which the input unpacker does not start padding when a beat with ``tuser[0]`` ends a
-       line early (``fbd_unpacker.sv``, the first ``padding_next = 1'b1``) passed the stream unit testbench. The
-       fault ran by mistake, as mutant row 9 placed on a line that the ``test_mode`` port had moved into its
-       place. The top-level tests were not run against that copy.
-   * - Input beats at the start of a core soft reset
-     - The core enters its soft reset in the cycle after ``bvalid`` of the setting write, because the request is
-       registered before its synchronizer. A beat accepted on ``s_axis`` in the cycle ``bvalid`` rises is taken
-       into the input FIFO and then cleared with it. No test places a beat in that cycle.
    * - Kept copy of the reset synchronizer
      - The host and the data memory read the core reset as data from a copy of the synchronizer's last stage, so
        that the unbuffered reset net does not reach the DMA credit path. The copy carries a ``keep`` attribute,

@@ -129,6 +129,10 @@ The status column says what the current test suite does.
    * - input with 1 to 4 components; short line, long line, ``tuser`` in the middle of a line
      - stream unit, top-level tests
      - stream testbench; at the top level only the line tests (3 components)
+   * - pop cycles of the zero groups of a short line ended by ``tuser`` in mid-group or at a group boundary, or
+       by ``tlast``
+     - stream unit, top-level tests
+     - stream testbench (``pad timing``), ``stream_pad_after_user``
    * - ``wfl`` released by the threshold and by ``tlast``; ``wff`` discarding beats
      - stream unit, top-level tests
      - stream testbench, ``line_3840_camera_rate``
@@ -140,6 +144,10 @@ The status column says what the current test suite does.
      - top-level tests, stream unit
      - ``reset_first_access``, ``reset_stream_first_cycle``, ``core_reset_first_access``,
        ``core_reset_first_cycle``, ``core_reset_traffic``, ``reset_mid_traffic``
+   * - input beat taken one cycle before and in the cycle ``bvalid`` of the core soft reset write rises, and one
+       offered in the cycle after
+     - top-level tests
+     - ``core_reset_input_beat``
    * - every control register read and written, unmapped access, instruction memory access while running
      - host unit, top-level tests
      - host testbench, ``register_access``, ``imem_window``

@@ -737,5 +737,97 @@ TOP_TEST(reset_gamma_swap) {
   expect_value(bench, "GAMMA_STATUS after the fresh swap", 1, bench.host.read(GAMMA_STATUS));
 }
 
+// An input beat offered one cycle before, in, or one cycle after the cycle in which bvalid of the write that sets
+// CTRL.CORE_RESET rises, with the core waiting at wff. The first two are taken and must be discarded with the
+// input FIFO. The third meets tready low and must be taken after the reset as the first beat of the next frame.
+TOP_TEST(core_reset_input_beat) {
+  const int lanes = bench.config().lanes;
+  const int width = 2 * lanes;
+  const Writes setup = {{CSR_IN_FORMAT, 1},
+                        {CSR_LINE_WIDTH, static_cast<uint32_t>(width)},
+                        {CSR_OUT_WIDTH, static_cast<uint32_t>(width)},
+                        {CSR_WFL_THRESHOLD, 1}};
+  Program program;
+  program.add(s_wff());
+  for (int line = 0; line < 2; ++line) {
+    program.add(s_wfl());
+    program.add(s_pop(1));
+    program.add(s_pop(2));
+    program.add(s_push(1));
+    program.add(s_push(2, true));
+  }
+  program.add(s_halt());
+
+  bench.host.set_delays(0, 100);
+  for (const auto &write : setup) bench.host.write(write.first, write.second);
+  bench.load_program(program.bundles());
+
+  // cycles from the first cycle a register write is offered to its bvalid
+  tb::HostOpPtr probe = bench.host.post_write(CSR_SCRATCH, 0);
+  probe->not_before = bench.cycle() + 2;
+  bench.host.wait(probe);
+  const uint64_t write_latency = probe->response_cycle - probe->not_before;
+
+  for (int offset : {-1, 0, 1}) {
+    const std::string round = "beat " + std::to_string(offset) + " from bvalid";
+    std::vector<StreamBeat> frame = tb::make_lines(random_lines(bench, 2, width, 16), 1, true);
+    // a one-beat frame of its own, which shows up in the output if any part of it is kept
+    StreamBeat stale{};
+    for (uint16_t &value : stale.data) value = static_cast<uint16_t>(0x8000 | bench.random(0x8000));
+    stale.last = true;
+    stale.user = true;
+    const StreamBeat offered = offset > 0 ? frame.front() : stale;
+
+    // the core waits at wff with the input empty
+    bench.start(0);
+    bench.tick(10);
+    if (bench.host.read(CSR_STATUS) & (1u << STATUS_HALTED)) bench.fail(round + ": core halted before the reset");
+
+    tb::HostOpPtr set = bench.host.post_write(CSR_CTRL, 1u << CTRL_CORE_RESET);
+    set->not_before = bench.cycle() + 8;
+    const uint64_t offer_cycle = set->not_before + write_latency + static_cast<uint64_t>(offset);
+    const size_t sent = bench.source.sent();
+    uint64_t handshake = 0;
+    while (!set->done || bench.cycle() < offer_cycle + 4) {
+      if (bench.cycle() == offer_cycle) bench.source.enqueue({offered});
+      bench.tick();
+      if (handshake == 0 && bench.source.sent() != sent) handshake = bench.cycle() - 1;
+    }
+    const uint64_t response = set->response_cycle;
+    if (response != set->not_before + write_latency)
+      bench.fail(round + ": bvalid in cycle " + std::to_string(response) + ", placed for " +
+                 std::to_string(set->not_before + write_latency));
+
+    // handshake cycle, then nothing taken or held in the reset
+    if (offset <= 0 && handshake != response + static_cast<uint64_t>(offset))
+      bench.fail(round + ": handshake " + (handshake ? std::to_string(static_cast<int64_t>(handshake - response)) :
+                                                       std::string("missing")) + " cycles from bvalid");
+    if (offset > 0 && handshake != 0)
+      bench.fail(round + ": beat taken " + std::to_string(static_cast<int64_t>(handshake - response)) +
+                 " cycles from bvalid, inside the core soft reset");
+    bench.tick(20);
+    if (bench.source.sent() != sent + (offset <= 0 ? 1 : 0))
+      bench.fail(round + ": beat taken in the core soft reset");
+    expect_value(bench, round + ": input FIFO beats in the core soft reset", 0,
+                 bench.host.read(CSR_STREAM_STATUS) & 0x7f);
+    if (offset > 0 && !bench.source.offering()) bench.fail(round + ": beat no longer offered");
+
+    // release, then one frame through the program
+    Scenario scenario = make_scenario("core_reset_input_beat_" + std::to_string(offset + 1), program);
+    scenario.setup = setup;
+    scenario.input = frame;
+    scenario.preloaded = true;
+    bench.source.enqueue(std::vector<StreamBeat>(frame.begin() + (offset > 0 ? 1 : 0), frame.end()));
+    scenario.launch = [](Bench &b) {
+      b.host.write(CSR_CTRL, 0);
+      while (b.host.read(CSR_STATUS) & (1u << STATUS_CORE_RESET)) {
+      }
+      b.host.write(CSR_IRQ_STATUS, 0xff);
+      b.host.write(CSR_CTRL, 1u << CTRL_RUN);
+    };
+    tb::run_and_compare(bench, scenario);
+  }
+}
+
 }  // namespace top
 }  // namespace fbd

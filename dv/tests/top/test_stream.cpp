@@ -175,6 +175,75 @@ TOP_TEST(core_reset_traffic) {
   tb::run_and_compare(bench, scenario);
 }
 
+// a line ended early by a frame-start beat, mid-group and at a group boundary, with the core waiting at a pop;
+// the k-th zero group must pop 3 + k cycles after that beat's handshake
+TOP_TEST(stream_pad_after_user) {
+  int lanes = bench.config().lanes;
+  int width = 4 * lanes;
+  int group_beats = lanes / 8;
+  auto lines = random_lines(bench, 4, width, 16);
+
+  for (bool mid_group : {true, false}) {
+    Program program;
+    program.add(s_wff());
+    program.add(s_wfl());
+    uint32_t first_pop = program.here();
+    for (int vector = 1; vector <= 4; ++vector) program.add(s_pop(vector));
+    for (int vector = 1; vector <= 4; ++vector) program.add(s_push(vector, vector == 4));
+    program.add(s_wfl());
+    for (int vector = 1; vector <= 4; ++vector) program.add(s_pop(vector));
+    for (int vector = 1; vector <= 4; ++vector) program.add(s_push(vector, vector == 4));
+    program.add(s_halt());
+
+    // short line without tlast, then a full line that starts the next frame
+    int kept = mid_group ? group_beats + group_beats / 2 : 2 * group_beats;
+    std::vector<StreamBeat> short_line = tb::make_lines({lines[mid_group ? 0 : 2]}, 1, true);
+    short_line.resize(static_cast<size_t>(kept));
+    std::vector<StreamBeat> next_line = tb::make_lines({lines[mid_group ? 1 : 3]}, 1, true);
+
+    Scenario scenario = make_scenario(mid_group ? "pad_after_user_mid_group" : "pad_after_user_at_group", program);
+    scenario.setup = one_component(width, 1);
+    scenario.input = short_line;
+    scenario.input.insert(scenario.input.end(), next_line.begin(), next_line.end());
+    scenario.preloaded = true;
+    for (const auto &write : scenario.setup) bench.host.write(write.first, write.second);
+    bench.host.write(CSR_ERROR_STATUS, 0xf);
+    bench.load_program(program.bundles());
+    bench.source.enqueue(short_line);
+
+    // the frame-start beat is offered once the core has long been waiting at the pop
+    uint64_t end_cycle = 0;
+    scenario.launch = [&](Bench &b) {
+      b.start(0);
+      b.tick(80);
+      size_t sent = b.source.sent();
+      b.source.enqueue(next_line);
+      b.tick_until([&] { return b.source.sent() != sent; }, 100, "the frame-start beat");
+      end_cycle = b.cycle() - 1;
+    };
+    tb::Observed observed = tb::run_and_compare_observed(bench, scenario, nullptr);
+    if (tb::model_only) continue;
+
+    int full_groups = kept / group_beats;
+    for (int group = full_groups; group < 4; ++group) {
+      uint32_t pc = first_pop + static_cast<uint32_t>(group);
+      uint64_t due = end_cycle + 3 + static_cast<uint64_t>(group - full_groups + (mid_group ? 0 : 1));
+      const tb::IssueRecord *found = nullptr;
+      for (const tb::IssueRecord &issue : observed.issues)
+        if (issue.pc == pc && !found) found = &issue;
+      if (!found) {
+        bench.fail(scenario.name + ": pop of group " + std::to_string(group) + " never issued");
+      } else if (found->cycle != due) {
+        bench.fail(scenario.name + ": pop of group " + std::to_string(group) + " issued " +
+                   std::to_string(static_cast<int64_t>(found->cycle - end_cycle)) +
+                   " cycles after the frame-start beat, expected " + std::to_string(due - end_cycle));
+      }
+    }
+    if (!(bench.host.read(CSR_ERROR_STATUS) & (1u << ERROR_LINE_SHORT)))
+      bench.fail(scenario.name + ": ERROR_STATUS.LINE_SHORT not set");
+  }
+}
+
 }  // namespace top
 }  // namespace fbd
 

@@ -766,6 +766,111 @@ bool run_reset_test(Bench& bench, std::mt19937& rng) {
   return result.passed();
 }
 
+// how a short line ends in the pad timing test
+enum class LineEnd { UserMidGroup, UserAtGroup, LastInGroup };
+
+std::string line_end_name(LineEnd end) {
+  switch (end) {
+    case LineEnd::UserMidGroup: return "tuser mid-group";
+    case LineEnd::UserAtGroup: return "tuser at a group boundary";
+    case LineEnd::LastInGroup: return "tlast in a partial group";
+  }
+  return "";
+}
+
+// A line of four groups ends early at full input rate while the core pops every group in the first cycle it can.
+// Each group must come up three cycles after the handshake of the beat that completes it, and the zero groups
+// one per cycle after that, 3 + k cycles after the handshake of the beat that ended the line.
+bool run_pad_timing_test(Bench& bench, std::mt19937& rng, LineEnd end) {
+  Result result("pad timing, " + line_end_name(end));
+  auto* top = bench.top();
+  const int width = 4 * kLanes;
+  const int group_beats = kLanes / kContainers;
+  top->host_stream_in_components = 1;
+  top->host_stream_in_line_width = width;
+  top->host_stream_in_wfl_threshold = 1;
+  bench.reset(2);
+  bench.tick();
+
+  // short line, a pause, then a full line
+  StreamBuilder builder(rng, 1, width);
+  builder.line(LineKind::Normal, true);
+  std::vector<Beat> beats = builder.beats();
+  const int kept = end == LineEnd::UserAtGroup ? 2 * group_beats : group_beats + group_beats / 2;
+  beats.resize(static_cast<size_t>(kept));
+  if (end == LineEnd::LastInGroup) beats.back().last = true;
+  const size_t pause_at = beats.size();
+  builder.beats().clear();
+  builder.line(LineKind::Normal, true);
+  beats.insert(beats.end(), builder.beats().begin(), builder.beats().end());
+
+  Framer framer(1, width);
+  for (const auto& beat : beats) framer.feed(beat);
+  auto& expected = framer.groups();
+  const size_t short_groups = 4;
+  const int full_groups = kept / group_beats;
+
+  std::vector<uint64_t> handshake;
+  std::vector<uint64_t> popped;
+  size_t next = 0;
+  int pause = 12;
+  const uint64_t limit = bench.cycle() + 2000;
+  while (!expected.empty() && bench.cycle() < limit) {
+    const bool offer = next < beats.size() && (next != pause_at || pause == 0);
+    if (next == pause_at && pause > 0) pause--;
+    if (offer) {
+      bench.drive_beat(beats[next]);
+    } else {
+      top->s_axis_tvalid = 0;
+    }
+    top->scalar_stream_in_pop_e = 0;
+    top->eval();
+    if (top->stream_in_scalar_pop_ready) {
+      top->scalar_stream_in_pop_e = 1;
+      top->eval();
+      for (int lane = 0; lane < kLanes; lane++) {
+        if (bench.pop_lane(lane) != expected.front().components[0][lane]) {
+          result.fail("group %zu: lane %d is %04x, expected %04x", popped.size(), lane, bench.pop_lane(lane),
+                      expected.front().components[0][lane]);
+          break;
+        }
+      }
+      popped.push_back(bench.cycle());
+      expected.pop_front();
+    }
+    if (offer && top->s_axis_tready) {
+      handshake.push_back(bench.cycle());
+      next++;
+    }
+    bench.tick();
+  }
+  if (!expected.empty()) result.fail("%zu groups never came up", expected.size());
+  if (popped.size() < short_groups || handshake.size() <= pause_at) {
+    bench.idle();
+    return false;
+  }
+
+  // the groups of the short line against the handshakes
+  const uint64_t end_cycle = handshake[end == LineEnd::LastInGroup ? pause_at - 1 : pause_at];
+  for (size_t group = 0; group < short_groups; group++) {
+    uint64_t due;
+    if (static_cast<int>(group) < full_groups) {
+      due = handshake[(group + 1) * group_beats - 1] + 3;
+    } else if (end != LineEnd::UserAtGroup && static_cast<int>(group) == full_groups) {
+      due = end_cycle + 3;
+    } else {
+      const int zero_group = static_cast<int>(group) - (end == LineEnd::UserAtGroup ? full_groups : full_groups + 1);
+      due = end_cycle + 4 + static_cast<uint64_t>(zero_group);
+    }
+    if (popped[group] != due) {
+      result.fail("group %zu popped %lld cycles after the line ended, expected %lld", group,
+                  static_cast<long long>(popped[group] - end_cycle), static_cast<long long>(due - end_cycle));
+    }
+  }
+  bench.idle();
+  return result.passed();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -835,6 +940,10 @@ int main(int argc, char** argv) {
   }
 
   record(run_reset_test(bench, rng), "reset in traffic");
+
+  for (LineEnd end : {LineEnd::UserMidGroup, LineEnd::UserAtGroup, LineEnd::LastInGroup}) {
+    record(run_pad_timing_test(bench, rng, end), "pad timing, " + line_end_name(end));
+  }
 
   if (kLanes == 32) {
     for (int threshold : {42, 48}) {
