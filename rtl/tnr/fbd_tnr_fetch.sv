@@ -45,7 +45,7 @@ module fbd_tnr_fetch
     // previous-frame vector rows
     output logic                        fetch_motion_vector_write_valid,
     output logic [                 1:0] fetch_motion_vector_write_slot,
-    output logic [                 5:0] fetch_motion_vector_write_beat,
+    output logic [VECTOR_BEAT_BITS-1:0] fetch_motion_vector_write_beat,
     output logic [       AXIS_BITS-1:0] fetch_motion_vector_write_data,
     output logic [      COUNT_BITS-1:0] fetch_motion_vector_fill_count,
     output logic [VECTOR_ROW_SLOTS-1:0] fetch_motion_vector_slot_error,
@@ -744,11 +744,10 @@ module fbd_tnr_fetch
       .gated_clk  (vector_write_clk)
   );
 
-  // the beat port has six bits, so a row of more than 64 beats (WIDTH over 4,096) wraps.
   always_ff @(posedge vector_write_clk) begin
     if (r_vector) begin
       fetch_motion_vector_write_slot <= VectorSlotBits'(tag.target);
-      fetch_motion_vector_write_beat <= 6'({tag.burst, r_beat_q});
+      fetch_motion_vector_write_beat <= VECTOR_BEAT_BITS'({tag.burst, r_beat_q});
       fetch_motion_vector_write_data <= m_axi_rdata;
     end
   end

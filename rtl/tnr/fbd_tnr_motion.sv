@@ -34,7 +34,7 @@ module fbd_tnr_motion
     // previous-frame vector rows
     input  logic                        fetch_motion_vector_write_valid,
     input  logic [                 1:0] fetch_motion_vector_write_slot,
-    input  logic [                 5:0] fetch_motion_vector_write_beat,
+    input  logic [VECTOR_BEAT_BITS-1:0] fetch_motion_vector_write_beat,
     input  logic [       AXIS_BITS-1:0] fetch_motion_vector_write_data,
     input  logic [      COUNT_BITS-1:0] fetch_motion_vector_fill_count,
     input  logic [VECTOR_ROW_SLOTS-1:0] fetch_motion_vector_slot_error,
@@ -195,7 +195,6 @@ module fbd_tnr_motion
       .fetch_motion_vector_write_slot (fetch_motion_vector_write_slot),
       .fetch_motion_vector_write_beat (fetch_motion_vector_write_beat),
       .fetch_motion_vector_write_data (fetch_motion_vector_write_data),
-      .row_done                       (row_done),
       .row_below_valid                (row_below_valid),
       .row_vector_slot                (row_vector_slot),
       .row_vector_below_slot          (row_vector_below_slot),

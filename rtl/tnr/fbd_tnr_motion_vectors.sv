@@ -11,13 +11,12 @@ module fbd_tnr_motion_vectors
     input logic units_clear,
 
     // previous-frame rows from the fetch
-    input logic                 fetch_motion_vector_write_valid,
-    input logic [          1:0] fetch_motion_vector_write_slot,
-    input logic [          5:0] fetch_motion_vector_write_beat,
-    input logic [AXIS_BITS-1:0] fetch_motion_vector_write_data,
+    input logic                        fetch_motion_vector_write_valid,
+    input logic [                 1:0] fetch_motion_vector_write_slot,
+    input logic [VECTOR_BEAT_BITS-1:0] fetch_motion_vector_write_beat,
+    input logic [       AXIS_BITS-1:0] fetch_motion_vector_write_data,
 
     // row
-    input logic       row_done,
     input logic       row_below_valid,
     input logic [1:0] row_vector_slot,
     input logic [1:0] row_vector_below_slot,
@@ -39,50 +38,16 @@ module fbd_tnr_motion_vectors
     input logic                      decided_last_block
 );
 
-  localparam int unsigned BeatFieldBits = 6;
-
   // beat address of a fetch write
   logic [VectorBeatBits-1:0] write_beat;
 
-  if (VectorBeatBits > BeatFieldBits) begin : g_page
-    // Rows longer than 64 beats wrap the six-bit beat field, so each slot keeps
-    // its own page bit, set after beat 63 and cleared when its row is released.
-    logic [VECTOR_ROW_SLOTS-1:0] page_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        page_q <= '0;
-      end else if (units_clear) begin
-        page_q <= '0;
-      end else begin
-        for (int slot = 0; slot < VECTOR_ROW_SLOTS; slot++) begin
-          if (row_done && row_vector_slot == 2'(slot)) begin
-            page_q[slot] <= 1'b0;
-          end else if (fetch_motion_vector_write_valid && fetch_motion_vector_write_slot == 2'(slot) &&
-                       fetch_motion_vector_write_beat == '1) begin
-            page_q[slot] <= 1'b1;
-          end
-        end
-      end
-    end
-
-    assign write_beat = VectorBeatBits'({
-      page_q[fetch_motion_vector_write_slot], fetch_motion_vector_write_beat
-    });
-  end else begin : g_no_page
+  if (VectorBeatBits < VECTOR_BEAT_BITS) begin : g_unused_beat
     logic unused_beat;
-    logic unused_done;
 
-    assign unused_done = row_done;
-
-    if (VectorBeatBits < BeatFieldBits) begin : g_unused
-      assign unused_beat = ^fetch_motion_vector_write_beat[BeatFieldBits-1:VectorBeatBits];
-    end else begin : g_all_used
-      assign unused_beat = 1'b0;
-    end
-
-    assign write_beat = fetch_motion_vector_write_beat[VectorBeatBits-1:0];
+    assign unused_beat = ^fetch_motion_vector_write_beat[VECTOR_BEAT_BITS-1:VectorBeatBits];
   end
+
+  assign write_beat = fetch_motion_vector_write_beat[VectorBeatBits-1:0];
 
   // previous-frame rows, one RAM per slot
   logic [VECTOR_ROW_SLOTS-1:0][AXIS_BITS-1:0] previous_data;

@@ -68,6 +68,7 @@ package fbd_tnr_pkg;
   localparam int unsigned STRIP_LINES = BLOCK_HEIGHT;
   localparam int unsigned STRIP_BEATS = BURST_BEATS_MAX;
   localparam int unsigned VECTOR_ROW_SLOTS = 3;
+  localparam int unsigned VECTOR_BEAT_BITS = 7;
 
   // global row counters between fetch, motion and output, compared modulo 2^16
   localparam int unsigned COUNT_BITS = 16;
@@ -137,20 +138,20 @@ package fbd_tnr_pkg;
 
   // registers taken at a frame start, which travel with the frame
   typedef struct packed {
-    logic [SIZE_BITS-1:0]      width;
-    logic [SIZE_BITS-1:0]      height;
-    logic [DELAY_BITS-1:0]     output_delay;
-    logic [4*PENALTY_BITS-1:0] penalty;
+    logic [SIZE_BITS-1:0]        width;
+    logic [SIZE_BITS-1:0]        height;
+    logic [DELAY_BITS-1:0]       output_delay;
+    logic [4*PENALTY_BITS-1:0]   penalty;
     logic [SHIFT_FIELD_BITS-1:0] sad_shift;
     logic [SHIFT_FIELD_BITS-1:0] activity_shift;
-    logic [AXI_ADDR_BITS-1:0]  ref_read_base;
-    logic [AXI_ADDR_BITS-1:0]  ref_write_base;
-    logic [AXI_ADDR_BITS-1:0]  ref_pitch;
-    logic [AXI_ADDR_BITS-1:0]  mv_read_base;
-    logic [AXI_ADDR_BITS-1:0]  mv_write_base;
-    logic [AXI_ADDR_BITS-1:0]  mv_pitch;
-    logic                      reference_valid;
-    logic                      config_error;
+    logic [AXI_ADDR_BITS-1:0]    ref_read_base;
+    logic [AXI_ADDR_BITS-1:0]    ref_write_base;
+    logic [AXI_ADDR_BITS-1:0]    ref_pitch;
+    logic [AXI_ADDR_BITS-1:0]    mv_read_base;
+    logic [AXI_ADDR_BITS-1:0]    mv_write_base;
+    logic [AXI_ADDR_BITS-1:0]    mv_pitch;
+    logic                        reference_valid;
+    logic                        config_error;
   } frame_set_t;
 
   typedef logic [TABLE_ENTRIES*WEIGHT_BITS-1:0] weight_table_t;
@@ -195,13 +196,13 @@ package fbd_tnr_pkg;
 
   // a decided block on its way to the blend
   typedef struct packed {
-    vector_t              vector;
-    logic [SAD_BITS-1:0]  sad;
-    logic                 pass;
-    logic                 buffer;
-    logic [COLUMN_BITS-1:0] column;
-    logic                 last_block;
-    row_info_t            info;
+    vector_t                     vector;
+    logic [SAD_BITS-1:0]         sad;
+    logic                        pass;
+    logic                        buffer;
+    logic [COLUMN_BITS-1:0]      column;
+    logic                        last_block;
+    row_info_t                   info;
     logic [BLOCK_PIXEL_BITS-1:0] current;
   } blend_block_t;
 

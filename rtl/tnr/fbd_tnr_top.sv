@@ -139,7 +139,7 @@ module fbd_tnr_top
   logic [COUNT_BITS-1:0] motion_fetch_release_count;
   logic fetch_motion_vector_write_valid;
   logic [1:0] fetch_motion_vector_write_slot;
-  logic [5:0] fetch_motion_vector_write_beat;
+  logic [VECTOR_BEAT_BITS-1:0] fetch_motion_vector_write_beat;
   logic [AXIS_BITS-1:0] fetch_motion_vector_write_data;
   logic [COUNT_BITS-1:0] fetch_motion_vector_fill_count;
   logic [VECTOR_ROW_SLOTS-1:0] fetch_motion_vector_slot_error;

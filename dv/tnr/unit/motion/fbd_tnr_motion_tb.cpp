@@ -490,7 +490,7 @@ void Harness::drive_vectors() {
       if (chance(0.8)) {
         vector_write_valid_ = true;
         vector_write_slot_ = vector_fill_count_ % 3;
-        vector_write_beat_ = vector_beat_ & 63;
+        vector_write_beat_ = vector_beat_ & 127;
         vector_write_data_.fill(0);
         for (int lane = 0; lane < 8; lane++) {
           int block = 8 * vector_beat_ + lane;
@@ -510,7 +510,7 @@ void Harness::drive_vectors() {
   }
   top_->fetch_motion_vector_write_valid = vector_write_valid_;
   top_->fetch_motion_vector_write_slot = vector_write_valid_ ? vector_write_slot_ : (rng_() % 3);
-  top_->fetch_motion_vector_write_beat = vector_write_valid_ ? vector_write_beat_ : (rng_() & 63);
+  top_->fetch_motion_vector_write_beat = vector_write_valid_ ? vector_write_beat_ : (rng_() & 127);
   for (int word = 0; word < 4; word++)
     top_->fetch_motion_vector_write_data[word] = vector_write_valid_ ? vector_write_data_[word] : static_cast<uint32_t>(rng_());
   top_->fetch_motion_vector_fill_count = static_cast<uint16_t>(vector_fill_count_);
