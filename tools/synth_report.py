@@ -10,6 +10,7 @@ CORNERS = ("SS", "FF")
 UNITS = ("u_core/u_fetch", "u_core/u_scalar", "u_core/u_vector", "u_core/u_window", "u_core/u_pixel",
          "u_host", "u_stream_in", "u_stream_out", "u_dmem", "u_dma")
 REST = "clk"
+STALL_PATH = True
 STALL_SHARE_LIMIT = 0.25
 
 ESTIMATE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([0-9.]+); (.*)$")
@@ -62,8 +63,11 @@ def paths(build, name):
 
 def unit_of(name):
     parts = name.split("/")
-    unit = "/".join(parts[:2]) if parts[0] == "u_core" else parts[0]
-    return unit if unit in UNITS else REST
+    for depth in (2, 1):
+        unit = "/".join(parts[:depth])
+        if len(parts) > depth and unit in UNITS:
+            return unit
+    return REST
 
 
 def collect_synthesis(build):
@@ -137,18 +141,21 @@ def collect_corner(build, corner):
             strays.append(f"{name} ({cell})")
     if period is None:
         raise ReportError(f"no clock period in {base}.gates")
-    stall_text = read(build, base + ".stall.txt")
-    stall = {}
-    for match in STALL.finditer(stall_text):
-        for key, value in zip(("start", "end", "slack"), match.group(2, 3, 4)):
-            if value is not None:
-                stall.setdefault(key, value)
-    if len(stall) != 3:
-        raise ReportError(f"no start, end or slack in {base}.stall.txt")
-    stall["slack"] = float(stall["slack"])
+    stall = None
+    stall_text = ""
+    if STALL_PATH:
+        stall_text = read(build, base + ".stall.txt")
+        stall = {}
+        for match in STALL.finditer(stall_text):
+            for key, value in zip(("start", "end", "slack"), match.group(2, 3, 4)):
+                if value is not None:
+                    stall.setdefault(key, value)
+        if len(stall) != 3:
+            raise ReportError(f"no start, end or slack in {base}.stall.txt")
+        stall["slack"] = float(stall["slack"])
     return {"worst": worst, "groups": {"setup": groups[0], "hold": groups[1]}, "failing": failing, "cells": cells,
             "period": period, "gates": gates, "strays": strays, "stall": stall,
-            "stall_share": stall["slack"] / period, "stall_text": stall_text,
+            "stall_share": stall["slack"] / period if stall else None, "stall_text": stall_text,
             "group_paths": {kind: paths(build, f"{base}.groups.{kind}.json") for kind in ("setup", "hold")},
             "setup": paths(build, base + ".setup.json"), "hold": paths(build, base + ".hold.json")}
 
@@ -175,7 +182,8 @@ def write_report(top, synthesis, corners, out):
         out(f"{key} {synthesis[key]}\n")
     out(f"clock_gates {sum(slow['gates'].values())}\n")
     out("".join(f"stray_cell {name}\n" for name in slow["strays"]))
-    out("".join(stall_line(corner, corners[corner]) + "\n" for corner in CORNERS))
+    if STALL_PATH:
+        out("".join(stall_line(corner, corners[corner]) + "\n" for corner in CORNERS))
 
     out("\n== synthesis timing at SS, ideal clocks, wires by fan-out, before repair\n")
     out(f"worst_setup {synthesis['worst']:.1f}\nsetup_tns {synthesis['tns']:.1f}\n")
@@ -206,7 +214,7 @@ def write_report(top, synthesis, corners, out):
         out(f"\n== worst {kind} path per unit at {corner}\n")
         out("".join(path_line(path, group=True) for path in corners[corner]["group_paths"][kind]))
 
-    for corner in CORNERS:
+    for corner in CORNERS if STALL_PATH else ():
         if corners[corner]["stall_share"] < STALL_SHARE_LIMIT:
             out(f"\n== core stall path at {corner}, under {100 * STALL_SHARE_LIMIT:.0f}% of the period left\n")
             out(corners[corner]["stall_text"])
@@ -216,7 +224,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
     parser.add_argument("--top", required=True)
+    parser.add_argument("--units", help="comma-separated instance paths of the kept units")
+    parser.add_argument("--no-stall-path", action="store_true", help="the top has no core stall path")
     arguments = parser.parse_args()
+
+    global UNITS, STALL_PATH
+    if arguments.units:
+        UNITS = tuple(arguments.units.split(","))
+    STALL_PATH = not arguments.no_stall_path
 
     try:
         synthesis = collect_synthesis(arguments.build)
@@ -243,7 +258,9 @@ def main():
         f"synthesis estimate: {synthesis['estimate']}",
         f"synthesis timer at SS with wires by fan-out: worst setup slack {synthesis['worst']:.1f} ps, "
         f"{sum(count for count, _ in synthesis['failing'].values())} endpoints below zero",
-        stall_line("SS", corners["SS"]),
+    ]
+    lines += [stall_line("SS", corners["SS"])] if STALL_PATH else []
+    lines += [
         f"clock gates {sum(corners['SS']['gates'].values())}, wrapper cell {synthesis['clock_gate_cell']}",
         "timing met at both corners" if not failed else "failed: " + ", ".join(failed),
     ]

@@ -28,8 +28,14 @@ report_checks -path_delay min -group_path_count 10 -endpoint_path_count 1 -forma
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 -fields {fanout} -digits 1 > $report_base.setup.txt
 
 # core stall, worst path through the stall OR
-set stall_pins [get_pins {u_core/u_scalar/scalar_core_stall u_core/u_scalar/scalar_fetch_stall}]
-report_checks -path_delay max -through $stall_pins -fields {fanout cap slew} -digits 1 > $report_base.stall.txt
+set stall_pins {u_core/u_scalar/scalar_core_stall u_core/u_scalar/scalar_fetch_stall}
+if {[info exists ::env(SYNTH_STALL_PINS)]} {
+  set stall_pins $::env(SYNTH_STALL_PINS)
+}
+if {[llength $stall_pins] > 0} {
+  report_checks -path_delay max -through [get_pins $stall_pins] -fields {fanout cap slew} -digits 1 \
+    > $report_base.stall.txt
+}
 
 # clock gates, and latches that a wrapper left in its simulation view would add
 set gates [open $report_base.gates w]
@@ -43,6 +49,9 @@ close $gates
 
 # unit groups
 set units {u_core/u_fetch u_core/u_scalar u_core/u_vector u_core/u_window u_core/u_pixel u_host u_stream_in u_stream_out u_dmem u_dma}
+if {[info exists ::env(SYNTH_UNITS)]} {
+  set units $::env(SYNTH_UNITS)
+}
 set leaf_cells [get_cells -hierarchical -filter "is_hierarchical == 0" *]
 
 foreach unit $units {
@@ -50,12 +59,12 @@ foreach unit $units {
 }
 foreach cell $leaf_cells {
   set path [split [get_full_name $cell] /]
-  set unit [lindex $path 0]
-  if {$unit eq "u_core"} {
-    set unit [join [lrange $path 0 1] /]
-  }
-  if {[info exists unit_cells($unit)]} {
-    lappend unit_cells($unit) $cell
+  foreach depth {2 1} {
+    set unit [join [lrange $path 0 [expr {$depth - 1}]] /]
+    if {[llength $path] > $depth && [info exists unit_cells($unit)]} {
+      lappend unit_cells($unit) $cell
+      break
+    }
   }
 }
 

@@ -9,6 +9,11 @@ elab:
 		$(GATESYN) --no-guess lint --top $(TOP) $(call config_params,$(config)) \
 			--rules chip --no-latches --blackbox fbd_clock_gate \
 			--ours $(MACRO_STUBS) -f $(DESIGN_LIST)$(newline))
+	$(foreach config,$(TNR_LINT_CONFIGS),\
+		@echo "elab $(TNR_TOP) $(config)"$(newline)\
+		$(GATESYN) --no-guess lint --top $(TNR_TOP) $(call config_params,$(config)) \
+			--rules chip --no-latches --blackbox fbd_clock_gate \
+			--ours $(MACRO_STUBS) -f $(TNR_DESIGN_LIST)$(newline))
 
 # full-size synthesis and timing
 include tools/synth.mk
@@ -21,3 +26,6 @@ include tools/power.mk
 
 # layout and equivalence at the smallest shipped build
 include tools/pnr.mk
+
+# full-size synthesis and timing of the temporal denoiser
+include tools/tnr_synth.mk
