@@ -59,8 +59,57 @@ UNITS = {
         "rtl/dmem/fbd_dmem.sv rtl/dmem/fbd_dmem_arbiter.sv rtl/dmem/fbd_dmem_bank.sv rtl/dmem/fbd_dmem_port.sv",
     ),
     "dma": ("fbd_dma", "dv/unit/dma/lint_waivers.vlt rtl/dma/*_pkg.sv", "rtl/dma/*.sv"),
+    # a temporal denoiser unit without a testbench of its own is linted with the cache testbench waivers, which
+    # only silence the package constants that one unit alone leaves unread
+    "tnr_input": (
+        "fbd_tnr_input",
+        "rtl/tnr/lint_waivers.vlt dv/tnr/unit/cache/lint_waivers.vlt rtl/tnr/fbd_tnr_pkg.sv",
+        "rtl/tnr/fbd_tnr_input.sv",
+    ),
+    "tnr_fetch": (
+        "fbd_tnr_fetch",
+        "rtl/tnr/lint_waivers.vlt dv/tnr/unit/cache/lint_waivers.vlt rtl/tnr/fbd_tnr_pkg.sv",
+        "rtl/tnr/fbd_tnr_fetch*.sv",
+    ),
+    "tnr_cache": (
+        "fbd_tnr_cache",
+        "rtl/tnr/lint_waivers.vlt dv/tnr/unit/cache/lint_waivers.vlt rtl/tnr/fbd_tnr_pkg.sv",
+        "rtl/tnr/fbd_tnr_cache*.sv",
+    ),
+    "tnr_motion": (
+        "fbd_tnr_motion",
+        "rtl/tnr/lint_waivers.vlt dv/tnr/unit/motion/lint_waivers.vlt rtl/tnr/fbd_tnr_pkg.sv",
+        "rtl/tnr/fbd_tnr_motion*.sv",
+    ),
+    "tnr_blend": (
+        "fbd_tnr_blend",
+        "rtl/tnr/lint_waivers.vlt dv/tnr/unit/cache/lint_waivers.vlt rtl/tnr/fbd_tnr_pkg.sv",
+        "rtl/tnr/fbd_tnr_blend.sv",
+    ),
+    "tnr_output": (
+        "fbd_tnr_output",
+        "rtl/tnr/lint_waivers.vlt dv/tnr/unit/cache/lint_waivers.vlt rtl/tnr/fbd_tnr_pkg.sv",
+        "rtl/tnr/fbd_tnr_output*.sv",
+    ),
+    "tnr_host": (
+        "fbd_tnr_host",
+        "rtl/tnr/lint_waivers.vlt dv/tnr/unit/cache/lint_waivers.vlt rtl/tnr/fbd_tnr_pkg.sv rtl/host/fbd_axil_slave.sv",
+        "rtl/tnr/fbd_tnr_host*.sv",
+    ),
 }
 TOP_LINT = "rtl/lint_waivers.vlt -f rtl/fbd_top.f"
+TNR_TOP_LINT = "rtl/tnr/lint_waivers.vlt -f rtl/fbd_tnr_top.f"
+
+# temporal denoiser rows run one named test of the lists, a unit testbench or a top-level test
+TNR_TESTS = {
+    "tnr_input": "tnr_m4096r4_random_s2",
+    "tnr_fetch": "tnr_m4096r4_random_s2",
+    "tnr_cache": "tnr_cache_m4096r4",
+    "tnr_motion": "tnr_motion_m4096r4",
+    "tnr_blend": "tnr_m4096r4_random_s2",
+    "tnr_output": "tnr_m4096r4_random_s2",
+    "tnr_host": "tnr_m4096r4_random_s2",
+}
 
 CONTROL_NAME = re.compile(
     r"valid|ready|enable|_en$|^en_|count|state|pointer|ptr|stall|busy|full|empty|level|credit|"
@@ -443,7 +492,8 @@ def lint_tree(tree, unit, file):
     lints = [(top, sources) for top in UNITS[unit][0].split()] if not file or file in sources else []
 
     # verilator drops the modules that a top does not use, so every unit file and wrapper can be listed
-    for top, files in lints + [("fbd_top", TOP_LINT.split())]:
+    block = ("fbd_tnr_top", TNR_TOP_LINT.split()) if unit in TNR_TESTS else ("fbd_top", TOP_LINT.split())
+    for top, files in lints + [block]:
         command = ["verilator", "--lint-only", "-Wall", "--top-module", top] + files
         result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
         if result.returncode != 0:
@@ -465,7 +515,19 @@ def apply_row(tree, row):
     return None
 
 
+def named_test(name, tree):
+    for path in sorted(glob.glob(os.path.join(tree, "dv", "tests", "lists", "*.txt"))):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                match = re.match(rf"^{name}\s*:\s*(\S.*)$", line.strip())
+                if match:
+                    return match.group(1)
+    fail(f"no test {name} in dv/tests/lists")
+
+
 def unit_test(unit, tree):
+    if unit in TNR_TESTS:
+        return named_test(TNR_TESTS[unit], tree)
     path = os.path.join(tree, "dv", "tests", "lists", f"{unit}.txt")
     if not os.path.exists(path):
         fail(f"{unit} has no test list")
