@@ -70,6 +70,11 @@ mutants-ci:
 refline:
 	$(PYTHON) dv/scripts/refline_target.py --build $(BUILD)
 
+# the temporal denoiser's throughput, memory traffic and noise reduction figures
+.PHONY: tnr-targets
+tnr-targets:
+	$(PYTHON) dv/scripts/tnr_targets.py --build $(BUILD)
+
 define newline
 
 

@@ -213,15 +213,21 @@ ready at that cycle, or that waits for the previous line to be accepted, is offe
 ``STATUS.LATE_LINE``. With no late line, the delay from every input line to its output line is therefore the same
 for every line, frame and picture.
 
-With input lines arriving every ``P`` cycles and ``m_axis_tready`` held high, the smallest safe value is
+With input lines arriving every ``P`` cycles, ``m_axis_tready`` held high and a memory read latency of at most
+``Lr`` cycles, the smallest safe value is
 
 .. code-block:: none
 
-   OUTPUT_DELAY >= 3 * P + WIDTH / 4 + WIDTH + 64
+   OUTPUT_DELAY >= max(3 * P + WIDTH / 4, F) + WIDTH + 64
+   F = (K + 1) * WIDTH * (Lr + 70) / 192
 
-which at 4K60 (``P`` = 2,666, ``WIDTH`` = 3,840) is 12,862 cycles. The recommended value at 4K60 is 14,600, which
-leaves room for the read latency of the fill. A value above ``8 * P - 64`` holds the output buffers long enough
-to stall estimation and then the input.
+``F`` is the time the first fill of a frame takes. It starts at the frame start, because only then is the frame's
+set known, and it brings ``(K + 1) * WIDTH`` beats at twelve reads of 16 beats per ``Lr + 70`` cycles. At 4K60
+(``P`` = 2,666, ``WIDTH`` = 3,840, ``K`` = 1) the first term decides up to a read latency of about 150 cycles and
+gives 12,862. At a read latency of 300 cycles ``F`` is 14,800 and the smallest safe value is 18,704. The
+recommended value at 4K60 is 20,000. A value above ``8 * P - 64`` holds the output buffers long enough to stall
+estimation and then the input, so with ``RANGE_Y`` 8 (``F`` = 22,200 at 300 cycles) the 4K60 rate has no safe
+value at that read latency.
 
 Flow control
 ------------

@@ -72,6 +72,19 @@ def block_sums(values):
     return values.reshape(height // BLOCK_HEIGHT, BLOCK_HEIGHT, width // BLOCK_WIDTH, BLOCK_WIDTH).sum(axis=(1, 3))
 
 
+def textured_blocks(clean_luma, true_x, true_y, least_deviation):
+    # blocks with texture whose window at the true vector lies inside the frame, so the vector can be found
+    height, width = clean_luma.shape
+    rows, columns = height // BLOCK_HEIGHT, width // BLOCK_WIDTH
+    blocks = clean_luma.reshape(rows, BLOCK_HEIGHT, columns, BLOCK_WIDTH).astype(np.float64)
+    deviation = blocks.std(axis=(1, 3))
+    x0 = np.arange(columns) * BLOCK_WIDTH + true_x
+    y0 = np.arange(rows) * BLOCK_HEIGHT + true_y
+    inside_x = (x0 >= 0) & (x0 + BLOCK_WIDTH <= width)
+    inside_y = (y0 >= 0) & (y0 + BLOCK_HEIGHT <= height)
+    return (deviation >= least_deviation) & inside_y[:, None] & inside_x[None, :]
+
+
 def psnr(a, b):
     error = np.mean((a.astype(np.float64) - b.astype(np.float64)) ** 2)
     return float("inf") if error == 0 else 10 * np.log10(SAMPLE_MAX**2 / error)
@@ -93,7 +106,21 @@ def main():
     parser.add_argument("--clean", help="clean sequence, for luma PSNR")
     parser.add_argument("--range-y", type=int, default=4)
     parser.add_argument("--true-vector", help="x,y of a global motion, to report the share of blocks carrying it")
+    parser.add_argument("--min-gain", type=float, help="least luma PSNR gain in dB of the last frame, needs --clean")
+    parser.add_argument(
+        "--min-true-share",
+        type=float,
+        help="least share in percent of textured blocks on the true vector in each frame from --true-from on",
+    )
+    parser.add_argument("--true-from", type=int, default=3, help="first frame held to --min-true-share")
+    parser.add_argument(
+        "--texture", type=float, default=8.0, help="least standard deviation in codes of a textured block's clean luma"
+    )
     args = parser.parse_args()
+    if args.min_gain is not None and not args.clean:
+        sys.exit("--min-gain needs --clean")
+    if args.min_true_share is not None and not (args.clean and args.true_vector):
+        sys.exit("--min-true-share needs --clean and --true-vector")
 
     with open(args.registers) as handle:
         registers = json.load(handle)
@@ -115,6 +142,8 @@ def main():
 
     failures = 0
     blended_blocks = 0
+    gains = []
+    textured_shares = []
     for n, ((p_luma, p_chroma), (out_luma, out_chroma), (vx, vy, sads, passed)) in enumerate(
         zip(inputs, outputs, vectors)
     ):
@@ -153,17 +182,42 @@ def main():
         line = f"frame {n}: rows passed {int(passed.sum())} of {len(passed)}, mismatches {frame_failures}"
         if args.true_vector and not passed.all():
             true_x, true_y = (int(value) for value in args.true_vector.split(","))
-            share = np.mean((vx == true_x) & (vy == true_y))
+            on_true = (vx == true_x) & (vy == true_y)
+            share = np.mean(on_true)
             line += f", true vector {100 * share:.1f}%"
+            if clean is not None:
+                textured = textured_blocks(clean[n][0], true_x, true_y, args.texture) & ~passed[:, None]
+                if textured.any():
+                    textured_share = 100 * float(np.mean(on_true[textured]))
+                    line += f", {textured_share:.1f}% of {int(textured.sum())} textured blocks"
+                    if n >= args.true_from:
+                        textured_shares.append(textured_share)
         if clean is not None:
             before = psnr(p_luma, clean[n][0])
             after = psnr(out_luma, clean[n][0])
+            gains.append(after - before)
             line += f", luma PSNR {before:.2f} dB in, {after:.2f} dB out, gain {after - before:+.2f} dB"
         print(line)
         failures += frame_failures
 
     print(f"tnr check: {blended_blocks} blended blocks, {failures} mismatches")
-    sys.exit(1 if failures else 0)
+
+    missed = []
+    if args.min_gain is not None:
+        print(f"tnr target: luma PSNR gain {gains[-1]:.2f} dB in frame {len(gains) - 1}, target {args.min_gain:.2f} dB")
+        if not gains[-1] >= args.min_gain:
+            missed.append("PSNR gain")
+    if args.min_true_share is not None:
+        if len(textured_shares) != len(inputs) - args.true_from:
+            sys.exit(f"the true vector share could not be measured in every frame from {args.true_from} on")
+        share = min(textured_shares)
+        print(f"tnr target: textured blocks on the true vector {share:.1f}% at least from frame {args.true_from}, "
+              f"target {args.min_true_share:.1f}%")
+        if not share >= args.min_true_share:
+            missed.append("true vector share")
+    for name in missed:
+        print(f"tnr target missed: {name}")
+    sys.exit(1 if failures or missed else 0)
 
 
 if __name__ == "__main__":

@@ -256,6 +256,7 @@ void StreamSink::drive() {
       }
       break;
   }
+  if (hold_) ready_ = false;
   bench_.top().m_axis_tready = ready_;
 }
 
@@ -425,6 +426,7 @@ void Bench::tick(uint64_t count) {
       if (source.fired()) board.on_input(source.fired_beat(), cycle_, shadow_);
       board.on_input_cycle(source.tready(), cycle_);
       if (sink.fired()) board.on_output(sink.fired_beat(), sink.fired_offer_cycle());
+      if (on_cycle) on_cycle();
     }
 
     top_->clk = 1;
@@ -569,6 +571,7 @@ uint32_t Bench::read_register(uint32_t address) { return host.read(address, regi
 void Bench::clear_status(uint32_t bits) {
   write_register(REG_STATUS, bits);
   board.clear_status(bits);
+  memory.clear_first_error((bits & STATUS_READ_ERROR) != 0, (bits & STATUS_WRITE_ERROR) != 0);
 }
 
 void Bench::write_frame_registers(const FrameRegisters &registers) {
@@ -641,11 +644,15 @@ void Bench::finish() {
   uint32_t frame_count = read_register(REG_FRAME_COUNT);
   if (frame_count != static_cast<uint32_t>(board.frames_done()))
     fail("FRAME_COUNT " + std::to_string(frame_count) + ", " + std::to_string(board.frames_done()) + " frames completed");
-  uint32_t address = 0;
-  if (board.expected_read_error(address) && read_register(REG_READ_ERROR_ADDRESS) != address)
-    fail("READ_ERROR_ADDRESS differs from the model's " + hex(address));
-  if (board.expected_write_error(address) && read_register(REG_WRITE_ERROR_ADDRESS) != address)
-    fail("WRITE_ERROR_ADDRESS differs from the model's " + hex(address));
+  // the bus order of responses decides which error is first, because the order of transfers is free
+  for (bool write : {false, true}) {
+    uint32_t address = 0;
+    if (!memory.first_error(write, address)) continue;
+    uint32_t seen = read_register(write ? REG_WRITE_ERROR_ADDRESS : REG_READ_ERROR_ADDRESS);
+    if (seen != address)
+      fail(std::string(write ? "WRITE" : "READ") + "_ERROR_ADDRESS " + hex(seen) + ", the first error response was at " +
+           hex(address));
+  }
   uint32_t params = read_register(REG_PARAMS);
   uint32_t expected_params = static_cast<uint32_t>(config_.max_line) | (static_cast<uint32_t>(config_.range_y) << 16) | (64u << 24);
   if (params != expected_params) fail("PARAMS " + hex(params) + ", " + hex(expected_params) + " expected");

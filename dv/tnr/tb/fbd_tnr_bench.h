@@ -104,6 +104,8 @@ class HostPort {
   void sample();
   void update();
   void reset_state();
+  // longest wait before a request's valid rises, 0 to offer every request at once
+  void set_valid_delay(int cycles) { max_valid_delay_ = cycles; }
 
  private:
   int pick_delay();
@@ -200,6 +202,9 @@ class StreamSink {
     stall_cycles_ = stall_cycles;
     line_step_ = line_step;
   }
+  // tready held low while set, whatever the mode
+  void hold(bool hold) { hold_ = hold; }
+  bool offered() const { return valid_; }
   bool fired() const { return fire_; }
   const Beat &fired_beat() const { return current_; }
   // cycle in which the beat just taken was first offered
@@ -217,6 +222,7 @@ class StreamSink {
   int stall_beat_ = 0;
   int stall_cycles_ = 0;
   int line_step_ = 1;
+  bool hold_ = false;
   int beat_in_line_ = 0;
   uint64_t line_ = 0;
   int stall_left_ = 0;
@@ -283,6 +289,8 @@ class Bench {
   void finish();
 
   Checks checks;
+  // called in every cycle out of rst_n once the ports were sampled, before the clock edge
+  std::function<void()> on_cycle;
   // the watchdog fails a test after this many cycles with work pending and no transfer on any port
   uint64_t watchdog_cycles = 100000;
 

@@ -12,6 +12,27 @@ namespace tb {
 AxiMemory::AxiMemory(Bench &bench) : bench_(bench) {
   for (int byte = 0; byte < BEAT_BYTES; ++byte) fill_[static_cast<size_t>(byte)] = static_cast<uint8_t>(0xa5 ^ (byte * 17));
   error_rule_ = [](uint32_t, bool) { return false; };
+  decode_error_rule_ = [](uint32_t, bool) { return false; };
+}
+
+bool AxiMemory::first_error(bool write, uint32_t &address) const {
+  address = write ? write_error_address_ : read_error_address_;
+  return write ? write_error_seen_ : read_error_seen_;
+}
+
+void AxiMemory::clear_first_error(bool read, bool write) {
+  if (read) read_error_seen_ = false;
+  if (write) write_error_seen_ = false;
+}
+
+void AxiMemory::forbid_requests(bool forbid) {
+  if (forbid) {
+    if (!forbid_requests_) forbid_cycle_ = bench_.cycle();
+    forbid_requests_ = true;
+    release_pending_ = false;
+  } else if (forbid_requests_) {
+    release_pending_ = true;
+  }
 }
 
 std::array<uint8_t, BEAT_BYTES> AxiMemory::read_beat(uint32_t address) const {
@@ -49,6 +70,8 @@ void AxiMemory::reset_state() {
   ar_held_ = Request();
   aw_held_ = Request();
   w_held_ = DataBeat();
+  forbid_requests_ = release_pending_ = draining_ = false;
+  read_error_seen_ = write_error_seen_ = false;
 }
 
 void AxiMemory::check_request(const Request &request, const char *channel) {
@@ -102,7 +125,7 @@ void AxiMemory::drive() {
         r_bytes_[static_cast<size_t>(2 * container)] = static_cast<uint8_t>(ERROR_READ_PATTERN);
         r_bytes_[static_cast<size_t>(2 * container + 1)] = static_cast<uint8_t>(ERROR_READ_PATTERN >> 8);
       }
-      r_code_ = AXI_SLVERR;
+      r_code_ = record.decode ? AXI_DECERR : AXI_SLVERR;
     } else {
       r_bytes_ = read_beat(address);
       r_code_ = AXI_OKAY;
@@ -111,7 +134,8 @@ void AxiMemory::drive() {
     r_valid_ = true;
   }
   if (!in_reset_ && !b_valid_ && !responses_.empty() && responses_.front().due <= now) {
-    b_code_ = bursts_[responses_.front().record].error ? AXI_SLVERR : AXI_OKAY;
+    const BusBurst &record = bursts_[responses_.front().record];
+    b_code_ = record.error ? (record.decode ? AXI_DECERR : AXI_SLVERR) : AXI_OKAY;
     b_valid_ = true;
   }
 
@@ -165,6 +189,10 @@ void AxiMemory::sample() {
     return;
   }
 
+  uint64_t now = bench_.cycle();
+  if (ar.valid && !ar_held_.valid) ar_offer_cycle_ = now;
+  if (aw.valid && !aw_held_.valid) aw_offer_cycle_ = now;
+  if (w.valid && !w_held_.valid) w_offer_cycle_ = now;
   check_held("AR", ar_held_.valid, ar.valid, same(ar, ar_held_));
   check_held("AW", aw_held_.valid, aw.valid, same(aw, aw_held_));
   check_held("W", w_held_.valid, w.valid,
@@ -188,7 +216,15 @@ void AxiMemory::sample() {
 
   if (ar_fire_) check_request(ar, "AR");
   if (aw_fire_) check_request(aw, "AW");
-  if ((ar_fire_ || aw_fire_) && forbid_requests_) fail("AR or AW taken during a soft reset");
+  // a request or W beat already on offer when the soft reset began must be held, so only a new one is wrong
+  if (forbid_requests_) {
+    if (ar_fire_ && ar_offer_cycle_ >= forbid_cycle_)
+      fail("AR at " + hex(ar.address) + " first offered during a soft reset");
+    if (aw_fire_ && aw_offer_cycle_ >= forbid_cycle_)
+      fail("AW at " + hex(aw.address) + " first offered during a soft reset");
+    if (w_fire_ && w.strobe != 0 && w_offer_cycle_ >= forbid_cycle_)
+      fail("W beat with wstrb " + hex(w.strobe) + " first offered during a soft reset");
+  }
   if (w_fire_ && w.strobe != 0xffff) {
     bool drained = !writes_.empty() && writes_.front().drainable && w.strobe == 0;
     if (drained)
@@ -208,6 +244,7 @@ void AxiMemory::update() {
     record.address = ar_.address;
     record.beats = ar_.length + 1;
     record.error = error_rule_(ar_.address, false);
+    record.decode = record.error && decode_error_rule_(ar_.address, false);
     record.drained = draining_;
     record.accept_cycle = cycle;
     bursts_.push_back(record);
@@ -225,6 +262,11 @@ void AxiMemory::update() {
   }
   if (r_fire_) {
     ReadBurst &burst = reads_.front();
+    const BusBurst &fired = bursts_[burst.record];
+    if (fired.error && !fired.drained && !read_error_seen_) {
+      read_error_seen_ = true;
+      read_error_address_ = fired.address;
+    }
     r_valid_ = false;
     if (++burst.beat == bursts_[burst.record].beats) {
       bursts_[burst.record].done_cycle = cycle;
@@ -239,6 +281,7 @@ void AxiMemory::update() {
     record.address = aw_.address;
     record.beats = aw_.length + 1;
     record.error = error_rule_(aw_.address, true);
+    record.decode = record.error && decode_error_rule_(aw_.address, true);
     record.drained = draining_;
     record.accept_cycle = cycle;
     bursts_.push_back(record);
@@ -272,6 +315,10 @@ void AxiMemory::update() {
     Response &response = responses_.front();
     BusBurst &record = bursts_[response.record];
     record.done_cycle = cycle;
+    if (record.error && !record.drained && !write_error_seen_) {
+      write_error_seen_ = true;
+      write_error_address_ = record.address;
+    }
     if (!record.error) {
       for (size_t index = 0; index < response.beats.size(); ++index)
         if (response.beats[index].strobe != 0)
@@ -281,6 +328,13 @@ void AxiMemory::update() {
     BusBurst done = record;
     responses_.pop_front();
     if (on_write) on_write(done);
+  }
+
+  if (release_pending_ && idle()) {
+    release_pending_ = false;
+    forbid_requests_ = false;
+    draining_ = false;
+    soft_reset_exit_cycle_ = now;
   }
 }
 

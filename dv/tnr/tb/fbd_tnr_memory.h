@@ -20,6 +20,7 @@ constexpr int AXI_SIZE_16_BYTES = 4;
 constexpr int AXI_BURST_INCR = 1;
 constexpr int AXI_OKAY = 0;
 constexpr int AXI_SLVERR = 2;
+constexpr int AXI_DECERR = 3;
 constexpr int AXI_BURST_BEATS_MAX = 16;
 constexpr int AXI_READS_OUTSTANDING_MAX = 12;
 // every container of a read beat answered with an error
@@ -30,6 +31,8 @@ struct BusBurst {
   uint32_t address = 0;
   int beats = 0;
   bool error = false;
+  // answered DECERR rather than SLVERR
+  bool decode = false;
   // taken before a soft reset held, so it belongs to no frame after it
   bool drained = false;
   uint64_t accept_cycle = 0;
@@ -53,6 +56,8 @@ class AxiMemory {
 
   void set_timing(const Timing &timing) { timing_ = timing; }
   void set_error_rule(const ErrorRule &rule) { error_rule_ = rule; }
+  // error bursts where this also holds answer DECERR instead of SLVERR
+  void set_decode_error_rule(const ErrorRule &rule) { decode_error_rule_ = rule; }
   const ErrorRule &error_rule() const { return error_rule_; }
   // contents of a beat never written, shared with the model's memory
   const std::array<uint8_t, BEAT_BYTES> &fill() const { return fill_; }
@@ -62,14 +67,24 @@ class AxiMemory {
   bool idle() const;
   bool fired() const { return ar_fire_ || aw_fire_ || w_fire_ || r_fire_ || b_fire_; }
   int reads_outstanding() const { return reads_outstanding_; }
+  // write bursts taken whose W beats or response are still to come
+  size_t writes_outstanding() const { return writes_.size() + responses_.size(); }
   int max_reads_outstanding() const { return max_reads_outstanding_; }
+  // AR and AW taken since reset of the bench
+  size_t bursts_taken() const { return bursts_.size(); }
+  const std::vector<BusBurst> &bursts() const { return bursts_; }
+  // the first error response of a burst that no soft reset drained, since the last clear
+  bool first_error(bool write, uint32_t &address) const;
+  void clear_first_error(bool read, bool write);
+  // cycle from which the block is out of its soft reset, as the bus shows it
+  uint64_t soft_reset_exit_cycle() const { return soft_reset_exit_cycle_; }
+  bool in_soft_reset() const { return forbid_requests_; }
   // soft reset: every write burst still owed data may finish with wstrb zero, and no AR or AW may be taken
   void open_drain();
   uint64_t drained_beats() const { return drained_beats_; }
-  void forbid_requests(bool forbid) {
-    forbid_requests_ = forbid;
-    if (!forbid) draining_ = false;
-  }
+  // forbid from the response of the write that sets CTRL.SOFT_RESET; the release waits for the drain, because the
+  // block stays in the soft reset until every outstanding read beat, W beat and write response has passed
+  void forbid_requests(bool forbid);
 
   // AR taken, and write response taken
   std::function<void(const BusBurst &)> on_read;
@@ -123,6 +138,7 @@ class AxiMemory {
   Bench &bench_;
   Timing timing_;
   ErrorRule error_rule_;
+  ErrorRule decode_error_rule_;
   std::array<uint8_t, BEAT_BYTES> fill_{};
   std::unordered_map<uint32_t, std::array<uint8_t, BEAT_BYTES>> beats_;
   std::vector<BusBurst> bursts_;
@@ -133,7 +149,17 @@ class AxiMemory {
   int max_reads_outstanding_ = 0;
   uint64_t last_read_due_ = 0;
   bool forbid_requests_ = false;
+  bool release_pending_ = false;
+  uint64_t forbid_cycle_ = 0;
+  uint64_t soft_reset_exit_cycle_ = 0;
   bool draining_ = false;
+  bool read_error_seen_ = false;
+  bool write_error_seen_ = false;
+  uint32_t read_error_address_ = 0;
+  uint32_t write_error_address_ = 0;
+  uint64_t ar_offer_cycle_ = 0;
+  uint64_t aw_offer_cycle_ = 0;
+  uint64_t w_offer_cycle_ = 0;
   uint64_t drained_beats_ = 0;
 
   bool in_reset_ = true;

@@ -146,6 +146,7 @@ void Scoreboard::start_frame(const Beat &beat, uint64_t cycle, const FrameRegist
   line_start_ = true;
   in_frame_ = true;
   input_well_formed_ = frames_.back().well_formed;
+  stall_reported_ = false;
   (void)beat;
 }
 
@@ -168,12 +169,14 @@ void Scoreboard::on_input(const Beat &beat, uint64_t cycle, const FrameRegisters
 
 void Scoreboard::on_input_cycle(bool tready, uint64_t cycle) {
   if (!bench_.checks.input_never_stalls || !in_frame_ || !input_well_formed_ || tready) return;
+  ++input_stall_cycles_;
+  // one report per frame
+  if (stall_reported_) return;
+  stall_reported_ = true;
   char text[160];
   std::snprintf(text, sizeof text, "s_axis_tready low inside frame %d at line %d, cycle %llu", frames_.back().index,
                 input_line_, static_cast<unsigned long long>(cycle));
   bench_.fail(text);
-  // one report per frame
-  in_frame_ = false;
 }
 
 void Scoreboard::on_output(const Beat &beat, uint64_t offer_cycle) {
@@ -204,6 +207,10 @@ void Scoreboard::on_output(const Beat &beat, uint64_t offer_cycle) {
     } else {
       uint64_t arrival = frame.arrivals[static_cast<size_t>(line)];
       uint64_t due = arrival + frame.registers.output_delay;
+      int64_t delay = static_cast<int64_t>(offer_cycle) - static_cast<int64_t>(arrival);
+      release_min_ = release_lines_ ? std::min(release_min_, delay) : delay;
+      release_max_ = release_lines_ ? std::max(release_max_, delay) : delay;
+      ++release_lines_;
       if (offer_cycle != due && frame.mismatches++ < MISMATCHES_REPORTED) {
         char text[192];
         std::snprintf(text, sizeof text,
@@ -380,28 +387,6 @@ uint32_t Scoreboard::expected_status(bool release_checked) const {
 
 bool Scoreboard::expected_reference_valid() const {
   return !frames_.empty() && frames_.back().expected.reference_valid;
-}
-
-bool Scoreboard::expected_read_error(uint32_t &address) const {
-  for (size_t index = status_from_; index < frames_.size(); ++index) {
-    const FrameRecord &frame = frames_[index];
-    if (frame.expected.read_error) {
-      address = frame.expected.read_error_address;
-      return true;
-    }
-  }
-  return false;
-}
-
-bool Scoreboard::expected_write_error(uint32_t &address) const {
-  for (size_t index = status_from_; index < frames_.size(); ++index) {
-    const FrameRecord &frame = frames_[index];
-    if (frame.expected.write_error) {
-      address = frame.expected.write_error_address;
-      return true;
-    }
-  }
-  return false;
 }
 
 void Scoreboard::report_unfinished() {

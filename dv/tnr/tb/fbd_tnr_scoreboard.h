@@ -74,9 +74,12 @@ class Scoreboard {
   // sticky bits cleared by the host with no frame in flight
   void clear_status(uint32_t bits);
   bool expected_reference_valid() const;
-  // the first error address of the earliest frame that had one
-  bool expected_read_error(uint32_t &address) const;
-  bool expected_write_error(uint32_t &address) const;
+  // cycles from each input line's arrival to its output line's offer, over the lines the release check covered
+  uint64_t release_lines() const { return release_lines_; }
+  int64_t release_min() const { return release_min_; }
+  int64_t release_max() const { return release_max_; }
+  // cycles with s_axis_tready low inside a well-formed frame, counted while input stalls are checked
+  uint64_t input_stall_cycles() const { return input_stall_cycles_; }
   // frames that never completed, with what is missing
   void report_unfinished();
   // every beat the model's memory holds against the design's memory
@@ -121,6 +124,11 @@ class Scoreboard {
   // output side
   size_t output_frame_ = 0;
   uint64_t frames_done_ = 0;
+  uint64_t release_lines_ = 0;
+  int64_t release_min_ = 0;
+  int64_t release_max_ = 0;
+  uint64_t input_stall_cycles_ = 0;
+  bool stall_reported_ = false;
 };
 
 }  // namespace tb
