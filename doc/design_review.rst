@@ -142,3 +142,82 @@ named in its last column.
        the shadow write is released when those reads are done.
      - pixel testbench (a gamma just before and in the swapping pop, then a long stall while the host rewrites
        the rows it reads), top-level test ``pixel_gamma_backpressure``
+
+Temporal denoiser
+-----------------
+
+The temporal denoiser's architecture was reviewed the same way, by a reviewer who had the requirements and that
+architecture only. Rows T1 to T8 are the faults shown, each with the fix taken into the architecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - At ``HEIGHT`` 2,160 the tile row below the frame could only be filled after the last line had left the
+       assembly buffer, so it needed a second read of that line or a fill into a slot under estimation.
+     - serious
+     - Only tile rows inside the frame are filled. Window lines and columns outside the frame clamp on the read
+       address and in the shifter, and halves that clamp into one tile share a bank read.
+     - top-level tests ``borders`` at ``RANGE_Y`` 4 and 8, ``height_16``, ``memory_traffic`` (every line read
+       and written once per frame), cache testbench (windows past every border)
+   * - T2
+     - A block row's four output lines left 960 cycles apart while input lines arrived 2,666 apart, so the delay
+       from input to output line shrank line by line.
+     - serious
+     - The output unit releases line ``L`` exactly ``OUTPUT_DELAY`` cycles after input line ``L`` arrived, and a
+       line not ready then is sent late with a status bit.
+     - top-level tests ``throughput_4k60_first_fill`` and ``back_to_back_4k60_first_fill`` (the same delay on every
+       line at the specification's value), ``late_line``. At the architecture's estimate of 14,600 cycles the
+       release is late (known issue).
+   * - T3
+     - With a 2 x 4-line assembly buffer and eight reads outstanding the fill kept up only to about 280 cycles of
+       read latency.
+     - serious
+     - Three assembly strips and twelve reads outstanding, ``rready`` always high.
+     - top-level tests ``throughput_4k60_first_fill`` (read latency 275 +/- 25 cycles, ``s_axis_tready`` never
+       low inside a frame), checker ``assert_reads_outstanding``
+   * - T4
+     - After a change of size, pitch or base, or after a configuration error, the next frame blended with a
+       reference never written in its layout, and overlapping frames took the next frame's registers.
+     - serious
+     - The reference is valid only after a frame with the same geometry and no configuration error or soft
+       reset, and the register set travels with the frame.
+     - top-level tests ``size_change``, ``reference_validity``, ``first_frame_after_enable``, ``config_error``,
+       ``back_to_back``, top checker ``assert_set_taken_before_replaced``
+   * - T5
+     - The rows affected by a read error, and the frame affected by a write error, depended on response timing,
+       so no bit-exact comparison could hold.
+     - serious
+     - A read error in tile row ``t`` passes rows from ``t - RANGE_Y / 4`` on, and a write error on line ``L`` acts
+       as a read error of that line in the next frame.
+     - top-level tests ``read_errors`` and ``write_errors`` at several seeds (first, middle and last tile row and
+       motion field row, random latencies), ``memory_errors``
+   * - T6
+     - Keeping pace at the peak input rate needed 102% of the read channel, and two previous-frame vector rows
+       paused estimation between rows.
+     - minor
+     - The claim was dropped, the sustained rate is bounded by the read channel, and three previous-frame vector
+       rows are kept.
+     - top-level tests with input beats back to back within lines (``static_noise``, ``wide``, ``random``).
+       No sustained-rate figure is measured (known issue).
+   * - T7
+     - A soft reset in mid-frame cut the output frame, so the frame-size invariant failed.
+     - minor
+     - The invariant holds for frames that no soft reset cut, and the cut frame ends at the beat on offer.
+     - top-level tests ``soft_reset``, ``soft_reset_drain`` (an access and a beat in the first cycle after the
+       reset), frame shape checkers
+   * - T8
+     - With frames back to back, a first fill that started after the last block row's estimation had 6,824
+       cycles for 7,680 beats.
+     - minor
+     - Only rows inside the frame are filled, so two slots are free during the last block row, and the next
+       frame's first fill starts as soon as its set is taken.
+     - top-level test ``back_to_back_4k60_first_fill`` (no vertical blanking, ``s_axis_tready`` never low). The
+       first fill starts at the frame start rather than during the last block row, which the smallest safe
+       ``OUTPUT_DELAY`` accounts for.

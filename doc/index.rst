@@ -16,3 +16,4 @@ Frostburg-DSP
    tnr
    tnr_interface
    tnr_microarchitecture
+   tnr_verification
