@@ -40,6 +40,7 @@ module fbd_tnr_blend
   localparam int unsigned ROUND_SHIFT = 6;
   localparam int unsigned LINE_BITS = 2;
   localparam int unsigned BEAT_COUNT_BITS = $clog2(BLOCK_CYCLES);
+  localparam int unsigned COLUMN_INDEX_BITS = $clog2(BLOCK_WIDTH);
   localparam logic [BEAT_COUNT_BITS-1:0] LastBeat = BEAT_COUNT_BITS'(BLOCK_CYCLES - 1);
 
   typedef logic signed [DIFF_BITS-1:0] diff_t;
@@ -163,6 +164,16 @@ module fbd_tnr_blend
 
   function automatic logic [SAMPLE_BITS-1:0] magnitude(input diff_t value);
     return value[DIFF_BITS-1] ? SAMPLE_BITS'(-value) : SAMPLE_BITS'(value);
+  endfunction
+
+  // column of a neighbour, or the centre where it falls outside the block
+  function automatic logic [COLUMN_INDEX_BITS-1:0] neighbour(input int centre, input int offset);
+    int column;
+    column = centre + offset;
+    if (column < 0 || column >= BLOCK_WIDTH) begin
+      return COLUMN_INDEX_BITS'(centre);
+    end
+    return COLUMN_INDEX_BITS'(column);
   endfunction
 
   function automatic logic [WEIGHT_BITS-1:0] table_entry(input weight_table_t entries,
@@ -297,10 +308,10 @@ module fbd_tnr_blend
       diff_t chroma_left;
       diff_t chroma_right;
       j = LANES * int'(half) + lane;
-      luma_left = j >= 1 ? difference_luma_q[j-1] : difference_luma_q[j];
-      luma_right = j <= BLOCK_WIDTH - 2 ? difference_luma_q[j+1] : difference_luma_q[j];
-      chroma_left = j >= 2 ? difference_chroma_q[j-2] : difference_chroma_q[j];
-      chroma_right = j <= BLOCK_WIDTH - 3 ? difference_chroma_q[j+2] : difference_chroma_q[j];
+      luma_left = difference_luma_q[neighbour(j, -1)];
+      luma_right = difference_luma_q[neighbour(j, 1)];
+      chroma_left = difference_chroma_q[neighbour(j, -2)];
+      chroma_right = difference_chroma_q[neighbour(j, 2)];
       lane_luma_activity[lane] = activity(luma_left, difference_luma_q[j], luma_right);
       lane_chroma_activity[lane] = activity(chroma_left, difference_chroma_q[j], chroma_right);
       lane_luma_diff[lane] = difference_luma_q[j];

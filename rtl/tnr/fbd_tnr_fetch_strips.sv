@@ -47,6 +47,7 @@ module fbd_tnr_fetch_strips
   localparam int unsigned EntryBits = 2 * LinePixelBits;
   localparam int unsigned EntryAddressBits = StripBits + TileBits;
   localparam int unsigned StripDepth = STRIPS * (STRIP_BEATS / BLOCK_BEATS);
+  localparam int unsigned StripViews = 2 ** StripBits;
 
   typedef struct packed {
     logic [SLOT_BITS-1:0]         slot;
@@ -88,11 +89,27 @@ module fbd_tnr_fetch_strips
           write_error: issue_strips_write_error
       };
 
-  assign strips_issue_next = next_strip_q;
-  assign strips_issue_free = !strip_busy_q[next_strip_q];
+  // The strip indices wrap after the last strip. The spare view entries repeat it, so
+  // that no read through an index can pass the end of an array.
+  logic        [StripViews-1:0] strip_busy_view;
+  logic        [StripViews-1:0] strip_full_view;
+  logic        [StripViews-1:0] strip_error_view;
+  strip_info_t                  strip_info_view  [StripViews];
 
-  assign writer_info = strip_info_q[writer_strip_q];
-  assign writer_read = strip_full_q[writer_strip_q];
+  for (genvar view = 0; view < StripViews; view++) begin : g_strip_view
+    localparam int unsigned Source = (view < STRIPS) ? view : STRIPS - 1;
+
+    assign strip_busy_view[view]  = strip_busy_q[Source];
+    assign strip_full_view[view]  = strip_full_q[Source];
+    assign strip_error_view[view] = strip_error_q[Source];
+    assign strip_info_view[view]  = strip_info_q[Source];
+  end
+
+  assign strips_issue_next = next_strip_q;
+  assign strips_issue_free = !strip_busy_view[next_strip_q];
+
+  assign writer_info = strip_info_view[writer_strip_q];
+  assign writer_read = strip_full_view[writer_strip_q];
   assign writer_strip_end = writer_read && writer_tile_q == writer_info.last_tile;
 
   // allocation order
@@ -238,7 +255,7 @@ module fbd_tnr_fetch_strips
 
   // tile writer, strips in allocation order
   assign writer_row_error = (writer_info.frame_first ? 1'b0 : writer_row_error_q) ||
-      strip_error_q[writer_strip_q];
+      strip_error_view[writer_strip_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

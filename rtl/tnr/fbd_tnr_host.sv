@@ -6,6 +6,7 @@ module fbd_tnr_host
 ) (
     input logic clk,
     input logic rst_n,
+    input logic test_mode,
 
     // host slave
     input  logic [  AXIL_ADDR_BITS-1:0] s_axil_awaddr,
@@ -133,6 +134,7 @@ module fbd_tnr_host
   ) u_regs (
       .clk                            (clk),
       .rst_n                          (rst_n),
+      .test_mode                      (test_mode),
       .slave_regs_valid               (slave_regs_valid),
       .slave_regs_write               (slave_regs_write),
       .slave_regs_address             (slave_regs_address),
@@ -182,6 +184,7 @@ module fbd_tnr_host
   fbd_tnr_host_frame u_frame (
       .clk                       (clk),
       .rst_n                     (rst_n),
+      .test_mode                 (test_mode),
       .regs_frame_clear          (regs_frame_clear),
       .regs_frame_enable_rise    (regs_frame_enable_rise),
       .input_host_frame_start    (input_host_frame_start),

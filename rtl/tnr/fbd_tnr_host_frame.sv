@@ -3,6 +3,7 @@ module fbd_tnr_host_frame
 (
     input logic clk,
     input logic rst_n,
+    input logic test_mode,
 
     // control
     input logic regs_frame_clear,
@@ -42,13 +43,10 @@ module fbd_tnr_host_frame
   localparam int unsigned PITCH_BITS = AXI_ADDR_BITS - BUFFER_ALIGN_BITS;
   localparam int unsigned LINES_BITS = SIZE_BITS - 1;
   localparam int unsigned BLOCK_ROWS_BITS = LINES_BITS - 2;
-  localparam int unsigned REF_SPLIT = 7;
-  localparam int unsigned MV_SPLIT = 6;
+  localparam int unsigned PITCH_SPLIT = PITCH_BITS / 2;
   localparam int unsigned SPAN_BITS = PITCH_BITS + LINES_BITS;
-  localparam int unsigned REF_LOW_BITS = PITCH_BITS + REF_SPLIT;
-  localparam int unsigned REF_HIGH_BITS = SPAN_BITS - REF_SPLIT;
-  localparam int unsigned MV_LOW_BITS = PITCH_BITS + MV_SPLIT;
-  localparam int unsigned MV_HIGH_BITS = SPAN_BITS - MV_SPLIT - 1;
+  localparam int unsigned REF_PART_BITS = LINES_BITS + PITCH_SPLIT;
+  localparam int unsigned MV_PART_BITS = BLOCK_ROWS_BITS + PITCH_SPLIT;
   localparam int unsigned END_BITS = AXI_ADDR_BITS + 1;
   localparam int unsigned TOTAL_BITS = AXI_ADDR_BITS + 2;
   localparam int unsigned SPAN_LOW_BITS = END_BITS - BUFFER_ALIGN_BITS;
@@ -97,12 +95,14 @@ module fbd_tnr_host_frame
   logic          [  BLOCK_ROWS_BITS-1:0] last_block_row_q;
   logic          [  LINE_BYTES_BITS-1:0] line_bytes_q;
   logic          [  LINE_BYTES_BITS-1:0] vector_row_bytes_q;
+  logic          [       PITCH_BITS-1:0] ref_pitch_units_q;
+  logic          [       PITCH_BITS-1:0] mv_pitch_units_q;
 
   // partial products
-  logic          [     REF_LOW_BITS-1:0] ref_low_q;
-  logic          [    REF_HIGH_BITS-1:0] ref_high_q;
-  logic          [      MV_LOW_BITS-1:0] mv_low_q;
-  logic          [     MV_HIGH_BITS-1:0] mv_high_q;
+  logic          [    REF_PART_BITS-1:0] ref_low_q;
+  logic          [    REF_PART_BITS-1:0] ref_high_q;
+  logic          [     MV_PART_BITS-1:0] mv_low_q;
+  logic          [     MV_PART_BITS-1:0] mv_high_q;
 
   // spans and last lines of the buffers
   logic          [        SPAN_BITS-1:0] ref_span_q;
@@ -120,9 +120,14 @@ module fbd_tnr_host_frame
   logic          [       TOTAL_BITS-1:0] mv_write_top_q;
   logic                                  span_overflow_q;
 
-  logic          [       PITCH_BITS-1:0] ref_pitch_units;
-  logic          [       PITCH_BITS-1:0] mv_pitch_units;
   logic                                  config_error;
+
+  // gated clocks
+  logic                                  set_clk;
+  logic                                  tables_clk;
+  logic                                  products_clk;
+  logic                                  spans_clk;
+  logic                                  tops_clk;
 
   assign frame_start = input_host_frame_start && !regs_frame_clear;
 
@@ -181,12 +186,16 @@ module fbd_tnr_host_frame
     set_capture.mv_pitch       = regs_frame_mv_pitch;
   end
 
-  always_ff @(posedge clk) begin
+  fbd_clock_gate u_clock_gate_set (
+      .clk        (clk),
+      .enable     (frame_start),
+      .test_enable(test_mode),
+      .gated_clk  (set_clk)
+  );
+
+  always_ff @(posedge set_clk) begin
     if (frame_start) begin
       set_q <= set_capture;
-      luma_weights_q <= regs_frame_luma_weights;
-      chroma_weights_q <= regs_frame_chroma_weights;
-      sad_factors_q <= regs_frame_sad_factors;
       geometry_q <= live_geometry;
       same_geometry_q <= previous_started_q && live_geometry == geometry_q;
       previous_error_q <= config_error_q;
@@ -196,31 +205,61 @@ module fbd_tnr_host_frame
       vector_row_bytes_q   <= LINE_BYTES_BITS'(
           (LINE_BYTES_BITS'(regs_frame_width) + LINE_BYTES_BITS'((1 << BLOCKS_PER_BEAT_SHIFT) - 1))
           >> BLOCKS_PER_BEAT_SHIFT) << ROW_BYTES_SHIFT;
+      // The span products read their own pitch copies, because set_q also drives every unit.
+      ref_pitch_units_q <= regs_frame_ref_pitch[AXI_ADDR_BITS-1:BUFFER_ALIGN_BITS];
+      mv_pitch_units_q <= regs_frame_mv_pitch[AXI_ADDR_BITS-1:BUFFER_ALIGN_BITS];
     end
   end
 
-  assign ref_pitch_units = set_q.ref_pitch[AXI_ADDR_BITS-1:BUFFER_ALIGN_BITS];
-  assign mv_pitch_units  = set_q.mv_pitch[AXI_ADDR_BITS-1:BUFFER_ALIGN_BITS];
+  fbd_clock_gate u_clock_gate_tables (
+      .clk        (clk),
+      .enable     (frame_start),
+      .test_enable(test_mode),
+      .gated_clk  (tables_clk)
+  );
+
+  always_ff @(posedge tables_clk) begin
+    if (frame_start) begin
+      luma_weights_q <= regs_frame_luma_weights;
+      chroma_weights_q <= regs_frame_chroma_weights;
+      sad_factors_q <= regs_frame_sad_factors;
+    end
+  end
 
   // The buffer spans need (HEIGHT - 1) * REF_PITCH and (Hb - 1) * MV_PITCH in 46 bits.
-  // Each product is split into two short partial products here and summed in the
-  // next stage to keep every stage within one multiply or one add. The captured set
-  // stays put until the next frame start, so later stages read it directly.
-  always_ff @(posedge clk) begin
+  // Each product is split at the middle of the pitch into two partial products here
+  // and summed in the next stage to keep every stage within one multiply or one add.
+  // The captured set stays put until the next frame start, so later stages read it directly.
+  fbd_clock_gate u_clock_gate_products (
+      .clk        (clk),
+      .enable     (check_valid_q[0]),
+      .test_enable(test_mode),
+      .gated_clk  (products_clk)
+  );
+
+  always_ff @(posedge products_clk) begin
     if (check_valid_q[0]) begin
-      ref_low_q <= REF_LOW_BITS'(last_line_q[REF_SPLIT-1:0]) * REF_LOW_BITS'(ref_pitch_units);
-      ref_high_q <= REF_HIGH_BITS'(last_line_q[LINES_BITS-1:REF_SPLIT]) *
-          REF_HIGH_BITS'(ref_pitch_units);
-      mv_low_q <= MV_LOW_BITS'(last_block_row_q[MV_SPLIT-1:0]) * MV_LOW_BITS'(mv_pitch_units);
-      mv_high_q <= MV_HIGH_BITS'(last_block_row_q[BLOCK_ROWS_BITS-1:MV_SPLIT]) *
-          MV_HIGH_BITS'(mv_pitch_units);
+      ref_low_q <= REF_PART_BITS'(last_line_q) * REF_PART_BITS'(ref_pitch_units_q[PITCH_SPLIT-1:0]);
+      ref_high_q <= REF_PART_BITS'(last_line_q) *
+          REF_PART_BITS'(ref_pitch_units_q[PITCH_BITS-1:PITCH_SPLIT]);
+      mv_low_q <= MV_PART_BITS'(last_block_row_q) *
+          MV_PART_BITS'(mv_pitch_units_q[PITCH_SPLIT-1:0]);
+      mv_high_q <= MV_PART_BITS'(last_block_row_q) *
+          MV_PART_BITS'(mv_pitch_units_q[PITCH_BITS-1:PITCH_SPLIT]);
     end
   end
 
-  always_ff @(posedge clk) begin
+  fbd_clock_gate u_clock_gate_spans (
+      .clk        (clk),
+      .enable     (check_valid_q[1]),
+      .test_enable(test_mode),
+      .gated_clk  (spans_clk)
+  );
+
+  always_ff @(posedge spans_clk) begin
     if (check_valid_q[1]) begin
-      ref_span_q <= SPAN_BITS'(ref_low_q) + (SPAN_BITS'(ref_high_q) << REF_SPLIT);
-      mv_span_q <= SPAN_BITS'(mv_low_q) + (SPAN_BITS'(mv_high_q) << MV_SPLIT);
+      ref_span_q <= SPAN_BITS'(ref_low_q) + (SPAN_BITS'(ref_high_q) << PITCH_SPLIT);
+      mv_span_q <= SPAN_BITS'(mv_low_q) + (SPAN_BITS'(mv_high_q) << PITCH_SPLIT);
       ref_read_end_q <= END_BITS'(set_q.ref_read_base) + END_BITS'(line_bytes_q);
       ref_write_end_q <= END_BITS'(set_q.ref_write_base) + END_BITS'(line_bytes_q);
       mv_read_end_q <= END_BITS'(set_q.mv_read_base) + END_BITS'(vector_row_bytes_q);
@@ -230,8 +269,15 @@ module fbd_tnr_host_frame
     end
   end
 
+  fbd_clock_gate u_clock_gate_tops (
+      .clk        (clk),
+      .enable     (check_valid_q[2]),
+      .test_enable(test_mode),
+      .gated_clk  (tops_clk)
+  );
+
   // a span of 2^33 bytes or more passes the top whatever the base
-  always_ff @(posedge clk) begin
+  always_ff @(posedge tops_clk) begin
     if (check_valid_q[2]) begin
       ref_read_top_q <= TOTAL_BITS'(ref_read_end_q) +
           TOTAL_BITS'({ref_span_q[SPAN_LOW_BITS-1:0], BUFFER_ALIGN_BITS'(0)});

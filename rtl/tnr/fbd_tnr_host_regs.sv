@@ -6,6 +6,7 @@ module fbd_tnr_host_regs
 ) (
     input logic clk,
     input logic rst_n,
+    input logic test_mode,
 
     // register access from the slave
     input  logic                        slave_regs_valid,
@@ -455,20 +456,65 @@ module fbd_tnr_host_regs
   end
 
   // weight and factor tables
-  always_ff @(posedge clk or negedge rst_n) begin
+  logic luma_write;
+  logic chroma_write;
+  logic sad_write;
+  logic luma_clk;
+  logic chroma_clk;
+  logic sad_clk;
+
+  assign luma_write   = write_accept && access_table == TABLE_LUMA;
+  assign chroma_write = write_accept && access_table == TABLE_CHROMA;
+  assign sad_write    = write_accept && access_table == TABLE_SAD;
+
+  fbd_clock_gate u_clock_gate_luma (
+      .clk        (clk),
+      .enable     (luma_write),
+      .test_enable(test_mode),
+      .gated_clk  (luma_clk)
+  );
+
+  fbd_clock_gate u_clock_gate_chroma (
+      .clk        (clk),
+      .enable     (chroma_write),
+      .test_enable(test_mode),
+      .gated_clk  (chroma_clk)
+  );
+
+  fbd_clock_gate u_clock_gate_sad (
+      .clk        (clk),
+      .enable     (sad_write),
+      .test_enable(test_mode),
+      .gated_clk  (sad_clk)
+  );
+
+  always_ff @(posedge luma_clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int entry = 0; entry < TABLE_ENTRIES; entry++) begin
-        luma_weight_q[entry]   <= '0;
-        chroma_weight_q[entry] <= '0;
-        sad_factor_q[entry]    <= WEIGHT_BITS'(WEIGHT_ONE);
+        luma_weight_q[entry] <= '0;
       end
-    end else if (write_accept) begin
-      unique case (access_table)
-        TABLE_LUMA:   luma_weight_q[access_entry] <= merged[WEIGHT_BITS-1:0];
-        TABLE_CHROMA: chroma_weight_q[access_entry] <= merged[WEIGHT_BITS-1:0];
-        TABLE_SAD:    sad_factor_q[access_entry] <= merged[WEIGHT_BITS-1:0];
-        default:      ;
-      endcase
+    end else if (luma_write) begin
+      luma_weight_q[access_entry] <= merged[WEIGHT_BITS-1:0];
+    end
+  end
+
+  always_ff @(posedge chroma_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < TABLE_ENTRIES; entry++) begin
+        chroma_weight_q[entry] <= '0;
+      end
+    end else if (chroma_write) begin
+      chroma_weight_q[access_entry] <= merged[WEIGHT_BITS-1:0];
+    end
+  end
+
+  always_ff @(posedge sad_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < TABLE_ENTRIES; entry++) begin
+        sad_factor_q[entry] <= WEIGHT_BITS'(WEIGHT_ONE);
+      end
+    end else if (sad_write) begin
+      sad_factor_q[access_entry] <= merged[WEIGHT_BITS-1:0];
     end
   end
 

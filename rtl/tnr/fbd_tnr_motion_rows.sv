@@ -54,6 +54,8 @@ module fbd_tnr_motion_rows
   localparam int unsigned Lead = RANGE_Y / 4;
   localparam int unsigned RowCountBits = ROW_BITS + 1;
   localparam logic [SLOT_BITS-1:0] SlotLast = SLOT_BITS'(Slots - 1);
+  localparam int unsigned SlotViews = 2 ** SLOT_BITS;
+  localparam int unsigned VectorSlotViews = 2 ** $clog2(VECTOR_ROW_SLOTS);
 
   typedef enum logic [2:0] {
     ROW_IDLE,
@@ -279,6 +281,23 @@ module fbd_tnr_motion_rows
     end
   end
 
+  // Slot indices never pass the last slot. The spare view entries repeat it, so that
+  // no read through an index can pass the end of the error vectors.
+  logic [SlotViews-1:0] slot_error_view;
+  logic [VectorSlotViews-1:0] vector_slot_error_view;
+
+  for (genvar view = 0; view < SlotViews; view++) begin : g_slot_error_view
+    localparam int unsigned Source = (view < SLOTS_MAX) ? view : SLOTS_MAX - 1;
+
+    assign slot_error_view[view] = fetch_motion_slot_error[Source];
+  end
+
+  for (genvar view = 0; view < VectorSlotViews; view++) begin : g_vector_slot_error_view
+    localparam int unsigned Source = (view < VECTOR_ROW_SLOTS) ? view : VECTOR_ROW_SLOTS - 1;
+
+    assign vector_slot_error_view[view] = fetch_motion_vector_slot_error[Source];
+  end
+
   // pass-through decision at the row start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -286,8 +305,8 @@ module fbd_tnr_motion_rows
     end else if (units_clear) begin
       pass_q <= 1'b0;
     end else if (state_q == ROW_WAIT && resources_ready) begin
-      pass_q <= !reference_valid_q || config_error_q || fetch_motion_slot_error[lead_slot_q] ||
-          fetch_motion_vector_slot_error[vector_below_slot_q];
+      pass_q <= !reference_valid_q || config_error_q || slot_error_view[lead_slot_q] ||
+          vector_slot_error_view[vector_below_slot_q];
     end
   end
 

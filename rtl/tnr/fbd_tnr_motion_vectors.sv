@@ -38,6 +38,8 @@ module fbd_tnr_motion_vectors
     input logic                      decided_last_block
 );
 
+  localparam int unsigned SlotViews = 2 ** $clog2(VECTOR_ROW_SLOTS);
+
   // beat address of a fetch write
   logic [VectorBeatBits-1:0] write_beat;
 
@@ -51,6 +53,7 @@ module fbd_tnr_motion_vectors
 
   // previous-frame rows, one RAM per slot
   logic [VECTOR_ROW_SLOTS-1:0][AXIS_BITS-1:0] previous_data;
+  logic [       SlotViews-1:0][AXIS_BITS-1:0] previous_view;
   logic                                       previous_loaded_q;
   logic                                       below_loaded_q;
 
@@ -84,6 +87,13 @@ module fbd_tnr_motion_vectors
     );
   end
 
+  // the spare view entry repeats the last slot, so that no slot index passes the array end
+  for (genvar view = 0; view < SlotViews; view++) begin : g_previous_view
+    localparam int unsigned Source = (view < VECTOR_ROW_SLOTS) ? view : VECTOR_ROW_SLOTS - 1;
+
+    assign previous_view[view] = previous_data[Source];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       previous_loaded_q <= 1'b0;
@@ -114,10 +124,10 @@ module fbd_tnr_motion_vectors
 
   always_ff @(posedge beat_clk) begin
     if (previous_loaded_q) begin
-      previous_beat_q <= previous_data[row_vector_slot];
+      previous_beat_q <= previous_view[row_vector_slot];
     end
     if (below_loaded_q) begin
-      below_beat_q <= previous_data[row_vector_below_slot];
+      below_beat_q <= previous_view[row_vector_below_slot];
     end
     if (above_loaded_q) begin
       above_beat_q <= above_data;

@@ -148,6 +148,7 @@ module fbd_tnr_output_write
   logic                                                              vector_ram_clk;
   logic                                                              vector_ram_enable;
   logic            [   VectorAddressBits-1:0]                        vector_read_address;
+  logic            [           AXIS_BITS-1:0]                        vector_ram_write_data;
   logic            [           AXIS_BITS-1:0]                        vector_read_data;
   logic                                                              vector_read;
   logic                                                              vector_read_valid_q;
@@ -387,6 +388,9 @@ module fbd_tnr_output_write
   };
   assign vector_ram_enable = vector_write_valid_q || vector_read;
 
+  // Gated with the write enable only to lengthen the hold path to the macro's wd_in pins.
+  assign vector_ram_write_data = vector_write_data_q & {AXIS_BITS{vector_write_valid_q}};
+
   fbd_clock_gate u_clock_gate_vector_ram (
       .clk        (clk),
       .enable     (vector_ram_enable),
@@ -402,7 +406,7 @@ module fbd_tnr_output_write
       .ce   (vector_ram_enable),
       .we   (vector_write_valid_q),
       .addr (vector_write_valid_q ? vector_write_address_q : vector_read_address),
-      .wdata(vector_write_data_q),
+      .wdata(vector_ram_write_data),
       .rdata(vector_read_data)
   );
 

@@ -195,6 +195,7 @@ module fbd_tnr_top
   ) u_host (
       .clk                            (clk),
       .rst_n                          (system_rst_n),
+      .test_mode                      (test_mode),
       .s_axil_awaddr                  (s_axil_awaddr),
       .s_axil_awprot                  (s_axil_awprot),
       .s_axil_awvalid                 (s_axil_awvalid),
