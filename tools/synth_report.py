@@ -81,7 +81,11 @@ def collect_synthesis(build):
     if len(results) != 2:
         raise ReportError("no worst or total negative slack in gatesyn_results.txt")
     failing = {}
-    for match in parse(build, "gatesyn_failing.txt", SYNTHESIS_ENDPOINT, skip="#"):
+    # report_checks prints this one line, and nothing else, when no endpoint is below zero
+    lines = [line.strip() for line in read(build, "gatesyn_failing.txt").splitlines() if line.strip()]
+    endpoints = [] if lines == ["no path is found"] else parse(build, "gatesyn_failing.txt", SYNTHESIS_ENDPOINT,
+                                                                skip="#")
+    for match in endpoints:
         count, worst = failing.get(unit_of(match.group(1)), (0, 0.0))
         failing[unit_of(match.group(1))] = (count + 1, min(worst, float(match.group(2))))
     wrapper = WRAPPER_CELL.search(read(build, "clock_gate/fbd_clock_gate.v"))
