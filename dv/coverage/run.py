@@ -35,11 +35,22 @@ CORE_UNITS = [
     ("window", r"fbd_window\w*\.sv"),
 ]
 
+# The denoiser's top-level and motion benches write no coverage data themselves, so their coverage builds get a
+# bound module whose final block writes it. The motion bench also gets the motion cover module, which comes
+# ahead of the package on that command line and therefore imports nothing from it.
+EXTRA_SOURCES = [
+    ("dv/tnr/tests/run_tnr.sh", ["dv/coverage/fbd_coverage_write.sv", "dv/coverage/fbd_coverage_write.cpp"]),
+    ("dv/tnr/unit/motion/run.sh", ["dv/sva/fbd_tnr_motion_cover.sv", "dv/coverage/fbd_coverage_write.sv",
+                                   "dv/coverage/fbd_coverage_write.cpp"]),
+]
+
 
 def unit_of(path):
     parts = path.split("/")
     if len(parts) == 2:
         return parts[1].removeprefix("fbd_").removesuffix(".sv")
+    if parts[1] == "tnr":
+        return "tnr_" + parts[2].split("_")[2].removesuffix(".sv")
     if parts[1] == "core":
         for unit, pattern in CORE_UNITS:
             if re.fullmatch(pattern, parts[2]):
@@ -80,12 +91,16 @@ def read_exclusions(path):
 def run_one(run, environment, data_root, log_root, time_limit):
     data = os.path.join(data_root, run["name"])
     os.makedirs(data)
+    environment = dict(environment, FBD_COVERAGE_DIR=data)
+    for script, sources in EXTRA_SOURCES:
+        if script in run["command"]:
+            environment["VERILATOR"] += "".join(" " + os.path.abspath(source) for source in sources)
     log_path = os.path.join(log_root, run["name"] + ".log")
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
         # own process group, so a time-out ends the whole command tree
         process = subprocess.Popen(run["command"], shell=True, stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, env=dict(environment, FBD_COVERAGE_DIR=data),
+                                   stdin=subprocess.DEVNULL, env=environment,
                                    start_new_session=True)
         try:
             code = process.wait(timeout=time_limit)
@@ -151,7 +166,7 @@ def read_points(merged):
     return points, covers
 
 
-def report_covers(covers, waivers):
+def report_covers(covers, waivers, partial):
     print(f"\n{'hits':>9s}  cover point")
     missed = 0
     for name in sorted(covers):
@@ -159,7 +174,8 @@ def report_covers(covers, waivers):
         note = "" if covers[name] else f"  waived: {waivers[name]}" if waived else "  not hit"
         missed += covers[name] == 0 and not waived
         print(f"{covers[name]:9d}  {name}{note}")
-    stale = sorted(set(waivers) - set(covers))
+    # a partial run builds only some of the modules, so a waiver it does not reach may still be live
+    stale = [] if partial else sorted(set(waivers) - set(covers))
     for name in stale:
         print(f"error: waived cover point {name} does not exist")
     print(f"{len(covers)} cover points, {sum(count > 0 for count in covers.values())} hit, "
@@ -191,7 +207,7 @@ def percent(hit, total):
     return math.floor(1000.0 * hit / total) / 10.0 if total else 100.0
 
 
-def report(points, exclusions, build_root):
+def report(points, exclusions, build_root, partial):
     sources = {path: pathlib.Path(path).read_text(encoding="utf-8", errors="replace").splitlines()
                for path in {key[0] for key in points}}
 
@@ -251,7 +267,7 @@ def report(points, exclusions, build_root):
     for size, path, first, last in areas[:10]:
         print(f"  {path}:{first}-{last} ({size} lines)")
 
-    stale = [exclusion for exclusion in exclusions if exclusion["used"] == 0]
+    stale = [] if partial else [exclusion for exclusion in exclusions if exclusion["used"] == 0]
     for exclusion in stale:
         print(f"error: exclusion at {exclusion['where']} matches no coverage point")
     return below, len(stale)
@@ -266,10 +282,16 @@ def main():
     parser.add_argument("--waivers", default="dv/coverage/cover_waivers.txt")
     parser.add_argument("--time-limit", type=int, default=TIME_LIMIT_SECONDS)
     parser.add_argument("--report-only", action="store_true", help="report the data of the last run again")
+    parser.add_argument("--only", metavar="GLOB",
+                        help="run only the tests whose names match, e.g. 'tnr_*', without the check for stale "
+                             "exclusions and waivers")
     arguments = parser.parse_args()
 
     build_root = os.path.abspath(arguments.build)
-    runs = read_list(arguments.list)
+    runs = [run for run in read_list(arguments.list) if fnmatch.fnmatch(run["name"], arguments.only or "*")]
+    if not runs:
+        print(f"error: no test in {arguments.list} matches '{arguments.only}'")
+        return 1
     exclusions = read_exclusions(arguments.exclusions)
     waivers = {match.group(1): match.group(2)
                for _, match in read_lines(arguments.waivers, WAIVER_LINE, "point reason")}
@@ -289,9 +311,9 @@ def main():
             return 1
 
     points, covers = read_points(merged)
-    below, stale = report(points, exclusions, build_root)
+    below, stale = report(points, exclusions, build_root, bool(arguments.only))
     print(f"annotated sources in {annotated}")
-    missed = report_covers(covers, waivers)
+    missed = report_covers(covers, waivers, bool(arguments.only))
     errors = failures + below + stale + missed
     if failures:
         print(f"error: {failures} runs failed, crashed, timed out or wrote no data")

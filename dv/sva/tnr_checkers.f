@@ -7,3 +7,8 @@ dv/sva/fbd_tnr_motion_checker.sv
 dv/sva/fbd_tnr_output_checker.sv
 dv/sva/fbd_tnr_axi_checker.sv
 dv/sva/fbd_tnr_top_checker.sv
+dv/sva/fbd_tnr_top_cover.sv
+dv/sva/fbd_tnr_input_cover.sv
+dv/sva/fbd_tnr_fetch_cover.sv
+dv/sva/fbd_tnr_cache_cover.sv
+dv/sva/fbd_tnr_motion_cover.sv
