@@ -187,3 +187,54 @@ Weaknesses
      - Verilator 5.052 was stopped by the kernel's out-of-memory handler at 7 GB, 12 minutes into elaborating
        the full-size netlist on the shared machine, so ``make netlist-sim`` builds the harness with the second
        simulator's Verilator-compatible front end instead.
+
+Temporal denoiser
+-----------------
+
+Every unit of the temporal denoiser is built and tested at its top level. The items below are its missed
+figures, failing tests and weaknesses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Detail
+   * - Release at the architecture's output delay
+     - At the architecture's estimate of 14,600 cycles for ``OUTPUT_DELAY`` at 4K60, with a read latency of
+       275 +/- 25 cycles, lines leave 14,600 to 19,361 cycles after their input lines and ``LATE_LINE`` is set
+       (``make tnr-targets``, tests ``throughput_4k60`` and ``back_to_back_4k60``, both marked ``xfail``). The
+       first fill of a frame starts at the frame start, when its set is known, and takes about 14,800 cycles at
+       that latency. The specification's smallest safe value includes that fill, and at its recommended 20,000
+       cycles every line leaves exactly 20,000 cycles after its input line with no late line and no input stall
+       (``throughput_4k60_first_fill``, ``back_to_back_4k60_first_fill``). The first fill was not moved ahead of
+       the frame start, because the frame's read buffer and validity are known only then.
+   * - Eight lines of range at 4K60
+     - With ``RANGE_Y`` 8 the first fill is 12 lines, which at a read latency of 300 cycles needs more delay than
+       the output buffers allow at the 4K60 line period, so that build has no safe ``OUTPUT_DELAY`` at that rate
+       and latency. It is tested at reduced rates only.
+   * - Sustained input rate
+     - The input bursts at one beat a cycle within lines in many tests, but no figure of the sustained rate
+       against read latency is measured.
+   * - Layout
+     - The denoiser has been synthesized and timed at full size (``make tnr-synth``) but not laid out, so the clock
+       target after layout and the routed netlist's equivalence are not checked. The smallest hold margin before
+       layout is +3.7 ps at the fast corner, on the output unit's vector RAM write data.
+   * - Cut frame at a soft reset
+     - The tests check the drain rules, the held ``m_axis`` beat and the accesses right after a soft reset, but not
+       that the cut frame ends exactly at the beat on offer.
+   * - Response errors during a drain
+     - No test injects an error response while a soft reset drains the bus, and the specification does not state
+       the outcome.
+   * - Full-height frames
+     - Frames in the tests have at most 64 lines, apart from short runs of the cache testbench, so the
+       one-read-per-line rule is checked at reduced heights only.
+   * - Test mode in the top-level tests
+     - The top-level harness holds ``test_mode`` low. The unit testbenches of the cache and motion unit raise it,
+       and the other units' gated flops are covered under written exclusions.
+   * - Independent checks
+     - The NumPy blend check was written by the author of the reference model, from the specification. The blend,
+       host, input, output and fetch units have no testbench of their own and are checked at the top level.
+   * - Elaboration warning in the RAM wrapper
+     - The fetch unit's 24-entry assembly RAM gives one warning that a read can pass the end of the wrapper's
+       array (``fbd_ram_1r1w.sv``), because 24 entries are not a power of two. No checker asserts that the
+       address stays below 24.

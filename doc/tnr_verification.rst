@@ -134,3 +134,177 @@ of the expected frame, at most twelve reads are outstanding, no burst is longer 
 every accepted AW gets exactly its beats also through a soft reset, every output frame has ``HEIGHT`` lines of
 ``WIDTH / 4`` beats, the host's frame set is not replaced before every unit has taken it, and an idle motion unit
 opens no datapath clock gate.
+Coverage
+--------
+
+``make coverage`` runs the denoiser's top-level tests at all four build configurations, the cache testbench at
+two and the motion testbench at three, together with the core's set, all built with Verilator's line and user
+coverage. The run list is ``dv/coverage/tests.txt``. It holds every test of ``dv/tests/lists/tnr.txt`` except the
+NumPy sequence tests and the 4K60 runs, which reach no point that the other tests miss. Two of the motion runs
+have ``test_mode`` high, and the cache testbench raises it for about one block row in five.
+
+The top-level harness and the motion testbench do not write coverage data themselves. Their coverage builds get
+``dv/coverage/fbd_coverage_write.sv``, a module bound into ``fbd_tnr_top`` and ``fbd_tnr_motion`` whose final
+block writes the counters of its own model. The motion testbench also gets ``fbd_tnr_motion_cover``, which every
+top-level build already holds. The write module is not part of any normal build, and no makefile or script of the
+denoiser is changed for coverage.
+
+Every unit must reach 90% of its lines and of its branches after the exclusions in
+``dv/coverage/exclusions.txt``. In the last run every denoiser unit reached all of its remaining lines and
+branches, as the table below shows. The denoiser's exclusions are of three kinds:
+
+- an ``if`` whose body is a ``return``, which Verilator 5.052 never counts (the clamps of the cache request and
+  of the candidate vectors, the neighbour column and the result clamp of the blend)
+- the ``default`` of a case whose state register only ever holds the listed values
+- the implicit ``else`` of a flop behind a clock gate with the same enable, in the units that run only in the
+  top-level harness, which holds ``test_mode`` low
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - input
+     - 170/170 (100%)
+     - 78/78 (100%)
+   * - fetch
+     - 359/359 (100%)
+     - 168/168 (100%)
+   * - cache
+     - 77/77 (100%)
+     - 22/22 (100%)
+   * - motion
+     - 417/417 (100%)
+     - 170/170 (100%)
+   * - blend
+     - 206/206 (100%)
+     - 30/30 (100%)
+   * - output
+     - 380/380 (100%)
+     - 128/128 (100%)
+   * - host
+     - 329/329 (100%)
+     - 123/123 (100%)
+
+Cover points
+~~~~~~~~~~~~
+
+The corner cases of the block are cover properties in five modules bound as the checkers are:
+``fbd_tnr_top_cover`` at the ports and unit boundaries of ``fbd_tnr_top``, and ``fbd_tnr_input_cover``,
+``fbd_tnr_fetch_cover``, ``fbd_tnr_cache_cover`` and ``fbd_tnr_motion_cover`` in their units. All five are in
+``dv/sva/tnr_checkers.f``. ``make coverage`` adds up each point over instances, builds and tests, and fails on a
+point with no hit that ``dv/coverage/cover_waivers.txt`` does not name. In the last run all 50 points of the
+denoiser were hit, none is waived, and the two cover properties of its checkers were hit 219 and 499 times. The
+hits below are listed in the order of the properties.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Cover properties
+     - Hits
+   * - vectors at the four borders
+     - ``cover_border_left``, ``_right``, ``_top``, ``_bottom`` in ``fbd_tnr_motion_cover``: a blended block in the
+       first or last column or block row whose decided vector points out of the frame
+     - 243, 2255, 1216 and 8670
+   * - vectors at the range limits
+     - ``cover_range_x_positive``, ``_x_negative``, ``_y_positive``, ``_y_negative``: a decided vector with x = +/-64
+       or y = +/-``RANGE_Y``
+     - 11, 6, 276 and 1499
+   * - windows that clamp
+     - ``cover_clamp_left``, ``_right``, ``_top``, ``_bottom`` in ``fbd_tnr_cache_cover``: a window read that reaches
+       past each border
+     - 1270, 7728, 4923 and 35767
+   * - two halves sharing a tile
+     - ``cover_halves_share_column_tile``, ``cover_halves_share_row_tile``: an unaligned window whose two halves
+       clamp into the border tile
+     - 8872 and 40318
+   * - each candidate kind winning, ties
+     - ``cover_winner_zero``, ``_temporal``, ``_spatial``, ``_update``: the decided candidate by kind, and
+       ``cover_tie``: a decision at a cost shared by a candidate with another vector
+     - 9732, 29664, 41290, 3854 and 77
+   * - pass-through rows by cause
+     - ``cover_pass_invalid_reference``, ``_config_error``, ``_tile_error``, ``_vector_error`` in
+       ``fbd_tnr_motion_cover``, each with the other causes absent. ``fbd_tnr_fetch_cover`` tells the origin of a
+       row's error: a read error of a tile row or a motion field row, or a write error of the previous frame on
+       either
+     - 741, 68, 405, 209, 544, 52, 199 and 87
+   * - framing errors
+     - ``cover_short_line``, ``cover_long_line``, ``cover_long_line_surplus_dropped``,
+       ``cover_early_frame_start_mid_line``, ``cover_early_frame_start_between_lines``, ``cover_stray_beat`` in
+       ``fbd_tnr_input_cover``
+     - 15, 7, 237, 5, 5 and 8630
+   * - late line
+     - ``cover_late_line`` in ``fbd_tnr_top_cover``
+     - 14488
+   * - backpressure
+     - ``cover_backpressure_mid_line_released``: ``m_axis_tready`` low on a middle beat, then high.
+       ``cover_line_start_held`` and ``cover_held_while_repeating`` in ``fbd_tnr_input_cover``: ``s_axis`` held
+       inside a frame
+     - 34677, 540051 and 8904
+   * - soft reset in mid-traffic
+     - ``cover_soft_reset_reads_in_flight``, ``cover_soft_reset_w_beats_owed``,
+       ``cover_soft_reset_zero_strobe_beat``: ``units_clear`` with reads outstanding or W beats owed, counted at the
+       ports, and a W beat sent with ``wstrb`` zero
+     - 696, 219 and 173
+   * - frame starts
+     - ``cover_first_frame_after_reset``, ``cover_first_frame_after_enable`` (a rise of ``CTRL.ENABLE`` after an
+       earlier frame), ``cover_width_not_multiple_of_64``, ``cover_height_16``
+     - 59, 9, 92 and 81
+   * - back-to-back frames
+     - ``cover_back_to_back_fill``: a fill of the next frame in the same cycle as a window read of the previous one
+     - 1472
+   * - memory transfers
+     - ``cover_twelve_reads_outstanding``, ``cover_short_read_burst``, ``cover_short_write_burst``: twelve reads in
+       flight, and bursts shorter than 16 beats
+     - 327365, 5279 and 6331
+
+Formal proofs
+-------------
+
+``make formal`` runs the denoiser's SymbiYosys proofs with the core's, from ``dv/formal/sby``. Each property is
+also written as concurrent SVA in a bound checker, or listed below where it is not yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Engine and depth
+     - Size
+     - Property
+   * - ``tnr_fetch:bus``
+     - smtbmc, unbounded
+     - ``MAX_LINE`` 128, ``RANGE_Y`` 4
+     - no new AR during a soft reset, the drain count equals the beats still owed, ``rready`` always high
+   * - ``tnr_fetch:count``
+     - smtbmc, unbounded
+     - as above, no soft reset
+     - at most twelve reads outstanding, one tag per burst, every beat routed by a tag
+   * - ``tnr_fetch:count_reset``
+     - smtbmc, bounded at depth 10
+     - as above, with soft resets
+     - the same rules through soft resets
+   * - ``tnr_fetch:address``
+     - smtbmc, unbounded
+     - widths 64 to 128, heights 16 to 32
+     - AR held until taken, at most 16 beats, no 4 KB crossing, ID, size and burst type
+   * - ``tnr_fetch:route``
+     - smtbmc, bounded at depth 14
+     - widths 8 to 128, height 16
+     - every tile beat goes to a busy strip on the line it expects, vector beats to slots 0 to 2
+   * - ``tnr_cache:ports``
+     - abc pdr, unbounded
+     - ``MAX_LINE`` 64, ``RANGE_Y`` 4
+     - read latency exactly 3, no bank read and written in one cycle
+   * - ``tnr_output:write``
+     - smtbmc, bounded at depth 18
+     - write path alone, ``MAX_LINE`` 128
+     - every W beat follows an accepted AW, ``wlast`` on the last beat, every accepted AW gets all its beats also
+       through a soft reset
+
+Not proved: the fill's slot rule and tile-row order (the first tile write lies beyond the depth that bounded
+checking reached), the cache's read data (neither engine decided it), and the output frame's shape. These hold as
+assertions in simulation only (``assert_fill_slot_released``, ``assert_read_slot_tags``,
+``assert_frame_has_shape``). The fetch's drain count, beat index and strip routing, and the cache's read data, are
+proved or tried in the wrappers but have no concurrent assertion in the checkers yet.

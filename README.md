@@ -27,10 +27,11 @@ reads each stored line once per pass.
 
 ## Release
 
-This is release 1.0 of the block. Every unit of the architecture is built and tested at the top level, and the
+This is release 1.0 of the core, `fbd_top`. Every unit of the architecture is built and tested at the top level, and the
 figures below were measured on the RTL of this commit, except where a row names an earlier commit. The
 release misses two sign-off items, the equivalence proof of the routed netlist and the power target, which are
-listed with their best figures in `doc/known_issues.rst`.
+listed with their best figures in `doc/known_issues.rst`. The temporal denoiser, `fbd_tnr_top`, is built whole and
+tested at its top level, and is described in its own section below.
 
 ## Features
 
@@ -92,15 +93,15 @@ Every figure names the command that measured it. `make test` runs each of the te
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
-| Unit and top-level tests | 315 passed, 0 failed, none marked as a known failure | `make test` |
+| Unit and top-level tests of both blocks | 398 passed, 0 failed, and 2 known failures of the temporal denoiser (see below) | `make test` |
 | Reference line program at 3,840 pixels (target at most 2,400 cycles) | 2,314 cycles on every line, seed and pixel pattern, at the 4K60 source rate and under host and DMA traffic | `make refline` |
 | Longest data-memory waits in the reference line program under host and DMA traffic (core load, core store, host atomic, DMA write) | 6, 4, 7 and 5 cycles against bounds of 7, 6, 18 and 6, over 54 lines of 6 runs | `make refline` |
 | Longest data-memory waits under random arbiter traffic (core vector load, store, atomic) | 6, 5 and 11 cycles against bounds of 7, 6 and 18 | `dv/unit/dmem/run.sh` (`make test`) |
 | Gamma error over every 12-bit input, BT.709 OETF | 0.8174 LSB (limit 1) | `python3 dv/py/gamma_accuracy.py` (run by `make test` through `unit_pixel`) |
 | Gamma error over every 12-bit input, power 1/2.4 | 0.7015 LSB (limit 1) | as above |
-| Line and branch coverage of the RTL | 100% of lines (2,367) and 99.8% of branches (1,153 of 1,155), 65 written exclusions | `make coverage` |
-| Cover points (the requirements' corner cases, opcodes, error causes, loop pushes and exits) | 224 cover points, 223 hit, 1 waived with its reason | `make coverage` |
-| Formal proofs | 18 of 18 proved, all unbounded (abc pdr, or k-induction at depth 4) | `make formal` |
+| Line and branch coverage of the RTL of both blocks | 100% of lines (4,301) and 99.8% of branches (1,872 of 1,874), with the written exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
+| Cover points (the corner cases of both blocks, opcodes, error causes, loop pushes and exits) | 274 cover points, 273 hit, 1 waived with its reason | `make coverage` |
+| Formal proofs | 25 of 25 proved: the core's 18 unbounded (abc pdr, or k-induction at depth 4), the temporal denoiser's 4 unbounded and 3 bounded at depths 10, 14 and 18 | `make formal` |
 | Mutant table (deliberate test bugs in copies of the RTL) | 45 rows across nine units: 42 killed, 1 proved equivalent (eqy), 2 survived under written waivers | `make mutants-ci` |
 | Worst setup and hold slack at the slow corner, full size, before placement | +427.8 ps setup and +70.9 ps hold at 2.778 ns, met (commit `f91f0c0`) | `make synth` |
 | Worst setup and hold slack at the fast corner, full size, before placement | +1,369.9 ps setup and +10.1 ps hold, met (commit `f91f0c0`) | `make synth` |
@@ -141,6 +142,81 @@ The synthesis and timing figures come from the tools named in `tools/README.rst`
 placement, with wires estimated by fan-out and no buffering of high-fan-out nets. The layout is of the whole
 block at the smallest build rather than unit by unit, because a layout per unit would leave the macros' placement
 against each other and the paths between the units untimed. `syn/README.rst` gives the layout settings.
+
+## Temporal denoiser
+
+The repository also holds the core's companion block, `fbd_tnr_top`, a motion-compensated temporal denoiser for
+the core's 4:2:2 output stream. It estimates a vector for every block of 8 pixels by 4 lines against the previous
+denoised frame by a 3-D recursive search, and blends each pixel with its motion-compensated reference pixel. The
+reference of a frame is the previous output frame, read back from system memory through a tile cache, so every
+reference line is read once per frame. It shares the core's RAM, clock-gate, reset-synchronizer, FIFO and
+AXI4-Lite slave modules, and no state or port with the core.
+
+```
+                  +------------------------------ fbd_tnr_top ------------------------------+
+  s_axis -------> | fbd_tnr_input   framing, 2 current block-row buffers                    |
+  (128-bit)       |      | rows                                                             |
+                  |      v                                                                  |
+                  | fbd_tnr_motion  7 candidates a block in 8 cycles, vector rows <-----+   |
+                  |      | reads         ^ windows                                      |   |
+                  |      v               |                                              |   |
+                  | fbd_tnr_cache  S tile rows, 2 x S luma and chroma banks             |   |
+                  |      ^ tiles                                                        |   |
+  m_axi AR/R <--> | fbd_tnr_fetch  3 strips, 12 reads outstanding, vector rows ---------+   |
+                  |      | blocks                                                           |
+                  | fbd_tnr_blend  activity, weights, SAD factor, rounding                  |
+                  |      v                                                                  |
+  m_axis <------- | fbd_tnr_output  2 output buffers, release by OUTPUT_DELAY,              |
+  m_axi AW/W/B <->|                 write-back of lines and motion field rows               |
+  s_axil, irq <-> | fbd_tnr_host  registers, frame sets, status, soft reset                 |
+                  +-------------------------------------------------------------------------+
+```
+
+Features:
+
+- Blocks of 8 x 4 pixels, seven candidates each (zero, two temporal, two spatial and two updated from a cyclic
+  table) with a penalty per kind, integer vectors within +/-64 pixels and +/-`RANGE_Y` lines.
+- Reference tile cache of `RANGE_Y / 2 + 2` tile rows, banked by column parity and slot so that any 8 x 4
+  window is read in one cycle, with clamping at all four frame borders.
+- Luma and chroma blend with weights from programmable activity tables, scaled by a factor from the block's SAD,
+  rounded and clamped to 10 bits. Chroma follows the vector with its x rounded to an even pixel.
+- Output lines released a programmable number of cycles after their input lines, so the delay is the same for
+  every line.
+- Register sets taken at each frame start and carried with the frame, reference validity rules, line and frame
+  framing errors, response errors tied to lines, a soft reset that drains the bus.
+
+| Parameter | Default | Tested |
+| --- | --- | --- |
+| `MAX_LINE` | 4096 | 2048, 4096, 8192 |
+| `RANGE_Y` | 4 | 4, 8 |
+
+`make lint`, `make elab` and `make test` include the denoiser's four builds, its unit testbenches and its
+top-level tests. `make tnr-targets` measures its throughput, memory traffic and noise reduction, and
+`make tnr-synth` synthesizes and times it at full size. The specification is `doc/tnr.rst`, the ports and
+registers `doc/tnr_interface.rst`, the unit boundaries `doc/tnr_microarchitecture.rst` and the verification
+plan `doc/tnr_verification.rst`. The register header is `include/fbd_tnr_regs.h`.
+
+### Measured results of the temporal denoiser
+
+Every figure names the command that measured it. The figures were measured on the RTL of this commit.
+
+| Result | Figure | Measured by |
+| --- | --- | --- |
+| Top-level, unit and model tests of the denoiser | 77 passed, 0 failed, 2 known failures (`throughput_4k60` and `back_to_back_4k60` at the architecture's output delay of 14,600) | `make test` |
+| Output bit-exact with the reference model (pixels, vectors through memory, memory writes) | every top-level test, at `MAX_LINE` 2048, 4096 and 8192 and `RANGE_Y` 4 and 8 | `make test` |
+| Throughput at the 4K60 line period (2,666 cycles), 3,840-pixel lines, read latency 275 +/- 25 cycles, `OUTPUT_DELAY` 20,000 | `s_axis_tready` never low inside a frame, every line out exactly 20,000 cycles after its input line (480 lines of 5 runs), no late line, with 2 lines of blanking and with none | `make tnr-targets` |
+| The same at the architecture's estimate of `OUTPUT_DELAY` 14,600 | missed: lines out 14,600 to 19,361 cycles after their input lines, late lines (see known issues) | `make tnr-targets` |
+| Memory traffic per frame | every reference line and motion field row read once and written once | `make tnr-targets` |
+| Luma PSNR gain after 8 frames, static scene, noise sigma 8 (target at least 6 dB) | 7.33 dB | `make tnr-targets` |
+| Luma PSNR gain after 8 frames, pan of (3, 1) (target at least 4 dB) | 5.76 dB, with 99.4% of textured blocks on the true vector from the fourth frame (target 90%) | `make tnr-targets` |
+| Line and branch coverage of the denoiser's seven units | 100% of lines (1,938) and 100% of branches (719) after written exclusions, 50 cover points all hit | `make coverage` |
+| Worst setup and hold slack at the slow corner, full size (`MAX_LINE` 4096, `RANGE_Y` 4), before placement | +565.9 ps setup and +63.3 ps hold at 2.778 ns, met | `make tnr-synth` |
+| Worst setup and hold slack at the fast corner | +1,034.2 ps setup and +3.7 ps hold, met | `make tnr-synth` |
+| Synthesis' own timer at the slow corner, wires by fan-out | +47.6 ps, no endpoint below zero | `make tnr-synth` |
+| Cells, registers, area and clock gates at full size | 160,368 cells, 34,151 registers, 174,622 um2, 72 clock gates | `make tnr-synth` |
+
+The first figures of the synthesis rows come from OpenSTA on ideal clocks, the third from the synthesis tool's
+own timer. `tools/tnr_synth.rst` gives the figures per unit. The denoiser has not been laid out.
 
 ## Documents
 
