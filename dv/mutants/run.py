@@ -36,6 +36,8 @@ KILL_PATTERNS = [
         r"^fetch: failed ",
         r"^(fetch|scalar): \d+ passed, [1-9]\d* failed",
         r"^[a-z_]+ [A-Z][A-Z_]*=?\d+[^:\n]*: \d+ passed, [1-9]\d* failed",
+        r"^- fail cycle \d+: ",
+        r"^tnr_motion: FAIL, [1-9]\d* failed checks",
     )
 ]
 
@@ -54,6 +56,7 @@ BUILD_PATTERNS = [
 NOT_RUN = ("not applied", "build error", "time-out", "error")
 RESULTS = ("killed", "equivalent", "survived", "not proved", "waived") + NOT_RUN
 PROOF_COLUMNS = ["id", "top", "unmatched", "strategy", "depth", "reason"]
+OPEN_GATE = "dv/formal/sby/fbd_clock_gate_open.sv"
 
 
 def read_reasons(path, columns, ids):
@@ -161,12 +164,23 @@ def prove(row, proof, directory, arguments):
     top = proof["top"]
     if not re.search(rf"^module\s+{top}\b", read_text(os.path.join(directory, row["file"])), re.MULTILINE):
         return "not proved", f"{row['file']} does not hold module {top}"
+    if re.match(r"\.(enable|test_enable)\s*\(", row["old"]):
+        return "not proved", "a clock gate port, which the open gate of the proofs ignores"
     gold = os.path.join(directory, "gold")
     copy_tree(gold, arguments.revision, ("rtl",))
     config = []
+
+    # both sides read the open clock gate of the formal proofs, because the proofs run on one clock and every gated
+    # flop keeps its own enable
     for side, tree in (("gold", gold), ("gate", directory)):
-        sources = [os.path.join(tree, path) for path in mutate.unit_sources(row["unit"], tree) if path.endswith(".sv")]
-        config += [f"[{side}]", f"read_slang {' '.join(sources)} --top {top}", f"prep -top {top}", ""]
+        sources = [
+            os.path.join(directory, OPEN_GATE) if path == "rtl/common/fbd_clock_gate.sv" else os.path.join(tree, path)
+            for path in mutate.unit_sources(row["unit"], tree)
+            if path.endswith(".sv")
+        ]
+
+        # small arrays become flops, because the write data of a memory is compared even in cycles without a write
+        config += [f"[{side}]", f"read_slang {' '.join(sources)} --top {top}", f"prep -top {top}", "memory_map", ""]
     unmatched = [f"{side}-nomatch {name}" for name in proof["unmatched"].split() for side in ("gold", "gate")]
     config += [f"[match {top}]"] + unmatched
     config += ["", f"[strategy {proof['strategy']}]", f"use {proof['strategy']}", f"depth {proof['depth']}"]
@@ -184,7 +198,7 @@ def prove(row, proof, directory, arguments):
 
 
 def run_row(row, arguments):
-    directory = os.path.join(ROOT, "build", "mutants", row["id"])
+    directory = os.path.join(arguments.work, row["id"])
     start = time.monotonic()
     result = {"row": row, "status": None, "detail": "", "seconds": 0.0}
 
@@ -237,11 +251,13 @@ def main():
     parser.add_argument("--time-limit", type=int)
     parser.add_argument("--revision", help="copy rtl/ and dv/ from this commit instead of the working tree")
     parser.add_argument("--ids", help="comma-separated row ids to run")
+    parser.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"), help="folder of the row copies")
     parser.add_argument("--baseline", action="store_true", help="run every test once without a mutant first")
     parser.add_argument("--first-kill", action="store_true", help="stop a test at its first failed check")
     parser.add_argument("--ci", action="store_true", help="--first-kill, a shorter time limit, no builds kept")
     arguments = parser.parse_args()
     arguments.first_kill |= arguments.ci
+    arguments.work = os.path.abspath(arguments.work)
     if arguments.time_limit is None:
         arguments.time_limit = CI_TIME_LIMIT_SECONDS if arguments.ci else TIME_LIMIT_SECONDS
 
@@ -266,8 +282,16 @@ def main():
 
     # every test must pass on the unchanged copy, or its kills mean nothing
     if arguments.baseline:
-        tests = sorted({(row["unit"], row["test"]) for row in rows})
-        bases = [{"id": f"base_{unit}", "unit": unit, "old": None, "test": test} for unit, test in tests]
+        # units that share a test, as the top-level temporal denoiser tests are, run it once
+        units = {}
+        for row in rows:
+            units.setdefault(row["test"], set()).add(row["unit"])
+        bases = []
+        for names, test in sorted((sorted(names), test) for test, names in units.items()):
+            directory = f"base_{names[0]}"
+            if any(base["id"] == directory for base in bases):
+                directory += f"_{len(bases)}"
+            bases.append({"id": directory, "unit": ", ".join(names), "old": None, "test": test})
         for outcome in run_all(bases, arguments):
             passed = outcome["status"] == "survived"
             print(f"baseline {outcome['row']['unit']}: {'pass' if passed else 'FAIL'} ({outcome['seconds']:.0f} s)")

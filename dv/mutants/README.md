@@ -8,6 +8,14 @@ datapath rows in all, and rows 42 to 46 from the DMA engine, three in control lo
 Row 47 was written by hand rather than drawn. It ties the enable of one clock gate of the vector slot high, a fault
 that changes no register value and that only the gate checks of the bound checkers can see.
 
+Rows 48 to 61 come from the seven units of the temporal denoiser, one control and one datapath row per unit. They were
+drawn with `dv/mutants/draw.sh 1 1 UNIT`, run once for each of `tnr_input`, `tnr_fetch`, `tnr_cache`, `tnr_motion`,
+`tnr_blend`, `tnr_output` and `tnr_host` in that order. The cache and motion rows run their unit testbenches. The other
+rows run a top-level test of `dv/tests/lists/tnr.txt`, which builds the whole block from the copy. The draw gave them
+the random test with seed 2, and rows 51, 60 and 61 were moved to the soft reset, write error and register tests because
+the random test does not catch them. A unit without a testbench of its own is linted with the waivers of the cache
+testbench, and the second lint of every temporal denoiser row is that of `fbd_tnr_top` instead of `fbd_top`.
+
 ## Table
 
 | Column | Contents |
@@ -96,7 +104,8 @@ testbench builds of killed rows are deleted.
 
 The run ends with `mutants: N killed, N equivalent, N survived, N not run` and fails when any row survived without a
 waiver or could not run. `--revision REV` takes the copy from a commit instead of the working tree, `--ids` runs a
-subset, and `--baseline` first runs every test once without a mutant and stops if one of them fails.
+subset, and `--baseline` first runs every test once without a mutant and stops if one of them fails. Rows that share
+a test share its baseline run. `--work DIR` places the row copies in `DIR` instead of `build/mutants`.
 
 ## Proofs
 
@@ -113,10 +122,13 @@ Each such row has one line in `proofs.csv`.
 | `reason` | Why the fault cannot reach an output or a matched register |
 
 The proof runs only after the row's test has passed. The unchanged `rtl/` is copied to `gold/` in the row's directory,
-from the same commit as the mutated copy when `--revision` is given. `proof.eqy` in the row's directory reads the
-unit's sources from `gold/` as the gold design and from the mutated copy as the gate design, both with the row's top
-module, and `proof.log` holds the output of eqy. The row is equivalent only when eqy exits with 0 and its log reports
-the designs equivalent. Any other ending is `not proved`, and the proof has the same wall-time limit as the test.
+from the same commit as the mutated copy when `--revision` is given. `proof.eqy` in the row's directory reads the unit's
+sources from `gold/` as the gold design and from the mutated copy as the gate design, both with the row's top module,
+and `proof.log` holds the output of eqy. The row is equivalent only when eqy exits with 0 and its log reports the
+designs equivalent. Any other ending is `not proved`, and the proof has the same wall-time limit as the test. Both sides
+read the open clock gate of the formal proofs instead of `fbd_clock_gate`, because the proofs run on one clock, so a row
+on a clock gate port is never proved. Small arrays are mapped to flops before the match, because eqy compares the write
+data of a memory even in cycles without a write.
 
 Both strategies prove each partition by induction, and a partition that needs more steps than the depth is left
 unknown and fails the proof. The strategy and depth are printed with every proof result. An unmatched signal must be
