@@ -23,6 +23,9 @@ module fbd_tnr_input_checker
     input logic [          1:0] buffer_full_q,
     input logic                 write_valid_q,
     input logic                 write_buffer_q,
+    input logic                 write_copy_q,
+    input logic                 write_from_copy_q,
+    input logic                 write_row_end_q,
     input logic                 copy_write,
     input logic                 repeat_read
 );
@@ -97,6 +100,12 @@ module fbd_tnr_input_checker
   assert_copy_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) !(copy_write && repeat_read));
 
+
+  // write stage empty after a soft reset
+  assert_write_stage_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) units_clear |=> !write_valid_q && !write_copy_q &&
+                   !write_from_copy_q && !write_row_end_q);
+
 endmodule
 
 bind fbd_tnr_input fbd_tnr_input_checker u_fbd_tnr_input_checker (
@@ -122,6 +131,9 @@ bind fbd_tnr_input fbd_tnr_input_checker u_fbd_tnr_input_checker (
     .buffer_full_q             (buffer_full_q),
     .write_valid_q             (write_valid_q),
     .write_buffer_q            (write_buffer_q),
+    .write_copy_q              (write_copy_q),
+    .write_from_copy_q         (write_from_copy_q),
+    .write_row_end_q           (write_row_end_q),
     .copy_write                (copy_write),
     .repeat_read               (repeat_read)
 );

@@ -15,11 +15,12 @@ module fbd_tnr_motion_checker
     input logic motion_input_read_buffer,
 
     // counters
-    input logic [COUNT_BITS-1:0] fetch_motion_fill_count,
-    input logic [COUNT_BITS-1:0] motion_fetch_release_count,
-    input logic [COUNT_BITS-1:0] fetch_motion_vector_fill_count,
-    input logic [COUNT_BITS-1:0] motion_fetch_vector_release_count,
-    input logic [COUNT_BITS-1:0] row_tile_global,
+    input logic      [COUNT_BITS-1:0] fetch_motion_fill_count,
+    input logic      [COUNT_BITS-1:0] motion_fetch_release_count,
+    input logic      [COUNT_BITS-1:0] fetch_motion_vector_fill_count,
+    input logic      [COUNT_BITS-1:0] motion_fetch_vector_release_count,
+    input logic      [COUNT_BITS-1:0] row_tile_global,
+    input row_info_t                  row_info,
 
     // cache
     input logic                         motion_cache_read_valid,
@@ -187,6 +188,11 @@ module fbd_tnr_motion_checker
       }
   ));
 
+
+  // row information back to its reset value after a soft reset
+  assert_row_info_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) units_clear |=> row_info == '0);
+
 endmodule
 
 bind fbd_tnr_motion fbd_tnr_motion_checker #(
@@ -205,6 +211,7 @@ bind fbd_tnr_motion fbd_tnr_motion_checker #(
     .fetch_motion_vector_fill_count(fetch_motion_vector_fill_count),
     .motion_fetch_vector_release_count(motion_fetch_vector_release_count),
     .row_tile_global(u_rows.tile_global_q),
+    .row_info(u_rows.info_q),
     .motion_cache_read_valid(motion_cache_read_valid),
     .cache_read_x(motion_cache_read.x),
     .cache_read_y(motion_cache_read.y),

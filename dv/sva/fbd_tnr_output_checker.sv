@@ -1,41 +1,43 @@
 module fbd_tnr_output_checker
   import fbd_tnr_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       units_clear,
-    input logic                       m_axis_tvalid,
-    input logic                       m_axis_tready,
-    input logic [      AXIS_BITS-1:0] m_axis_tdata,
-    input logic                       m_axis_tlast,
-    input logic                       m_axis_tuser,
-    input logic [  AXI_ADDR_BITS-1:0] m_axi_awaddr,
-    input logic [                7:0] m_axi_awlen,
-    input logic                       m_axi_awvalid,
-    input logic                       m_axi_awready,
-    input logic [  AXI_DATA_BITS-1:0] m_axi_wdata,
-    input logic [AXI_DATA_BITS/8-1:0] m_axi_wstrb,
-    input logic                       m_axi_wlast,
-    input logic                       m_axi_wvalid,
-    input logic                       m_axi_wready,
-    input logic                       m_axi_bvalid,
-    input logic                       m_axi_bready,
-    input logic                       input_output_line_start,
-    input logic                       output_input_arrival_space,
-    input logic                       blend_output_write_valid,
-    input logic                       blend_output_write_buffer,
-    input logic                       blend_output_row_done,
-    input logic                       blend_output_row_buffer,
-    input logic [                1:0] buffer_full_q,
-    input logic                       frame_capture,
-    input logic [      SIZE_BITS-1:0] frame_width,
-    input logic [      SIZE_BITS-1:0] frame_height,
-    input logic                       read_valid_q,
-    input logic                       stream_push_ready,
-    input logic                       motion_output_vector_valid,
-    input logic                       vector_row_first,
-    input logic                       vector_area,
-    input logic [                1:0] vector_busy
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              units_clear,
+    input logic                                              m_axis_tvalid,
+    input logic                                              m_axis_tready,
+    input logic [      AXIS_BITS-1:0]                        m_axis_tdata,
+    input logic                                              m_axis_tlast,
+    input logic                                              m_axis_tuser,
+    input logic [  AXI_ADDR_BITS-1:0]                        m_axi_awaddr,
+    input logic [                7:0]                        m_axi_awlen,
+    input logic                                              m_axi_awvalid,
+    input logic                                              m_axi_awready,
+    input logic [  AXI_DATA_BITS-1:0]                        m_axi_wdata,
+    input logic [AXI_DATA_BITS/8-1:0]                        m_axi_wstrb,
+    input logic                                              m_axi_wlast,
+    input logic                                              m_axi_wvalid,
+    input logic                                              m_axi_wready,
+    input logic                                              m_axi_bvalid,
+    input logic                                              m_axi_bready,
+    input logic                                              input_output_line_start,
+    input logic                                              output_input_arrival_space,
+    input logic                                              blend_output_write_valid,
+    input logic                                              blend_output_write_buffer,
+    input logic                                              blend_output_row_done,
+    input logic                                              blend_output_row_buffer,
+    input logic [                1:0]                        buffer_full_q,
+    input logic                                              frame_capture,
+    input logic [      SIZE_BITS-1:0]                        frame_width,
+    input logic [      SIZE_BITS-1:0]                        frame_height,
+    input logic                                              read_valid_q,
+    input logic                                              stream_push_ready,
+    input logic                                              motion_output_vector_valid,
+    input logic                                              vector_row_first,
+    input logic                                              vector_area,
+    input logic [                1:0]                        vector_busy,
+    input logic [                1:0][FRAME_NUMBER_BITS-1:0] line_error_frame,
+    input logic [                1:0][FRAME_NUMBER_BITS-1:0] vector_error_frame
 );
 
   localparam int unsigned QueueDepth = 64;
@@ -259,6 +261,17 @@ module fbd_tnr_output_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       stream_accept && in_frame_q && !units_clear |-> m_axis_tlast == (beat_q == last_beat_q));
 
+
+  // error tracking starts from zero after a reset and after a soft reset
+  assert_error_frames_reset :
+  assert property (@(posedge clk) !$past(
+      rst_n
+  ) && rst_n |-> line_error_frame == '0 && vector_error_frame == '0);
+
+  assert_error_frames_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      units_clear |=> line_error_frame == '0 && vector_error_frame == '0);
+
 endmodule
 
 bind fbd_tnr_output fbd_tnr_output_checker u_fbd_tnr_output_checker (
@@ -296,5 +309,7 @@ bind fbd_tnr_output fbd_tnr_output_checker u_fbd_tnr_output_checker (
     .motion_output_vector_valid(motion_output_vector_valid),
     .vector_row_first          (u_write.pack_index_q == '0 && u_write.pack_beat_q == '0),
     .vector_area               (u_write.pack_area_q),
-    .vector_busy               (write_output_vector_busy)
+    .vector_busy               (write_output_vector_busy),
+    .line_error_frame          (u_write.line_error_frame_q),
+    .vector_error_frame        (u_write.vector_error_frame_q)
 );
