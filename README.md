@@ -102,7 +102,7 @@ Every figure names the command that measured it. `make test` runs each of the te
 | Line and branch coverage of the RTL of both blocks | 100% of lines (4,301) and 99.8% of branches (1,872 of 1,874), with the written exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
 | Cover points (the corner cases of both blocks, opcodes, error causes, loop pushes and exits) | 274 cover points, 273 hit, 1 waived with its reason | `make coverage` |
 | Formal proofs | 25 of 25 proved: the core's 18 unbounded (abc pdr, or k-induction at depth 4), the temporal denoiser's 4 unbounded and 3 bounded at depths 10, 14 and 18 | `make formal` |
-| Mutant table (deliberate test bugs in copies of the RTL) | 45 rows across nine units: 42 killed, 1 proved equivalent (eqy), 2 survived under written waivers | `make mutants-ci` |
+| Mutant table (deliberate test bugs in copies of the RTL) | 59 rows across the core's nine units and the temporal denoiser's seven: 54 killed, 3 proved equivalent (eqy), 2 survived under written waivers | `make mutants-ci` |
 | Worst setup and hold slack at the slow corner, full size, before placement | +427.8 ps setup and +70.9 ps hold at 2.778 ns, met (commit `f91f0c0`) | `make synth` |
 | Worst setup and hold slack at the fast corner, full size, before placement | +1,369.9 ps setup and +10.1 ps hold, met (commit `f91f0c0`) | `make synth` |
 | Core stall path at the slow corner | +1,023.4 ps (36.8% of the period left) | `make synth` |
