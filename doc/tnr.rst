@@ -235,7 +235,9 @@ Flow control
 Backpressure runs backwards one stage at a time. With ``m_axis_tready`` low and both output buffers full,
 blending stops, then estimation, and ``s_axis_tready`` falls when both current buffers are full. ``s_axis_tready``
 is also low while ``CTRL.ENABLE`` is 0 between frames, during a soft reset, while the input unit repeats lines,
-and in the first cycle after ``rst_n`` is released.
+and in the first cycle after ``rst_n`` is released. A beat with ``tuser`` that arrives before the frame in progress
+has ``HEIGHT`` lines is held with ``s_axis_tready`` low until the frame is completed, so ``s_axis_tready`` can
+depend on ``s_axis_tuser`` in the same cycle.
 
 The AXI4 master uses ID 0 for every transfer and ``INCR`` bursts with ``ARSIZE`` and ``AWSIZE`` of 4. A reference
 line or motion field row is read and written as bursts of 16 beats at its start address plus multiples of 256 bytes,
