@@ -179,10 +179,12 @@ DMA soft reset
 ``CTRL.DMA_RESET`` stops the transfer and starts a drain that keeps the AXI4 bus and the data-memory port
 consistent. The counters that run the drain (read bursts outstanding, W beats owed to accepted AWs and write
 bursts awaiting B) are reset by ``rst_n`` only. The host applies a ``CTRL`` write in the cycle before it raises
-``bvalid``, and the engine sees the new value of ``CTRL.DMA_RESET`` from the cycle in which ``bvalid`` rises. From
+``bvalid``, and the engine sees the new value of ``CTRL.DMA_RESET`` from the cycle in which ``bvalid`` rises. AR,
+AW and the internal requests are driven from registers, so one of them that rises in the first cycle in which the
+bit is seen was decided in the cycle before and is drained like any other. From the cycle after the bit is first
+seen, no new AR or AW is offered, and no new data-memory request, instruction memory write or shadow write. From
 the cycle the bit is seen:
 
-* no new AR or AW is offered, and no new data-memory request, instruction memory write or shadow write
 * ``rready`` and ``bready`` stay high and the data and responses are discarded
 * every AR, AW and W already offered stays unchanged until its handshake
 * the remaining W beats of every accepted AW follow with ``wstrb`` zero from the next beat on, with ``wlast`` in

@@ -162,6 +162,8 @@ shares with the DMA engine, before the gamma tables take it.
      - none (returns 0)
      - 2 cycles
 
+A write or an event that takes effect in cycle ``e`` is seen from cycle ``e + 1``.
+
 .. list-table:: Address map
    :header-rows: 1
 
@@ -238,8 +240,10 @@ Control registers
 -----------------
 
 Offsets are byte offsets in the control page. Unlisted offsets below 0x1000 are unmapped. ``RW`` registers read
-back what was written, ``RO`` registers ignore writes and answer ``SLVERR``, ``W1C`` bits clear where a one is
-written, and ``W1S`` bits act once and read as 0. The column Core says whether ``csrw`` may write the register.
+back what was written. Bits outside the listed fields read as 0 and ignore writes, except in the DMA channel
+registers, whose own rule follows the table. ``RO`` registers ignore writes and answer ``SLVERR``, ``W1C`` bits
+clear where a one is written, and ``W1S`` bits act once and read as 0. The column Core says whether ``csrw`` may
+write the register.
 
 .. list-table::
    :header-rows: 1
@@ -286,7 +290,7 @@ written, and ``W1S`` bits act once and read as 0. The column Core says whether `
      - RO
      - no
      - 0
-     - [10:0] last bundle that issued
+     - [10:0] last bundle that issued, where the faulting bundle of a program error counts as issued
    * - 0x018
      - ``CAUSE``
      - RO
@@ -464,6 +468,30 @@ to 15. Words 5 to 7 of each set read as 0 and ignore writes, with ``OKAY``.
 ``LINE_CYCLES`` counts modulo 2\ :sup:`32`, and ``STREAM_STATUS[12:8]`` does not count the beat held in the output
 register.
 
+Each bit of ``IRQ_STATUS`` and ``ERROR_STATUS`` is set by an event that takes effect in the cycle below, so it reads
+1 from the next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Event takes effect in
+   * - ``IRQ_STATUS[0]``
+     - the first cycle in which ``STATUS.HALTED`` reads 1
+   * - ``IRQ_STATUS[1]``
+     - the cycle after the issue cycle of the faulting bundle, or after the cycle in which ``BOUND`` is raised
+   * - ``IRQ_STATUS[2]``, ``ERROR_STATUS[0]`` and ``[1]``
+     - the cycle after the handshake of the ``s_axis`` beat that ends a line short, or that reaches the width of a
+       long line without ``tlast``
+   * - ``IRQ_STATUS[3]``, ``ERROR_STATUS[2]``
+     - the cycle before the response of the refused access rises
+   * - ``IRQ_STATUS[4]`` and ``[5]``, ``ERROR_STATUS[3]``
+     - the last cycle in which ``DMA_STATUS.BUSY`` reads 1
+   * - ``IRQ_STATUS[6]``
+     - the release cycle of a ``wfl`` (its issue cycle)
+   * - ``IRQ_STATUS[7]``
+     - the cycle after the issue cycle of the ``pop`` that swaps the gamma banks
+
 The DMA channel registers are described with the transfers they start in :doc:`dma`. The channel registers read
 back every bit written, including bits [3:0] of the addresses and the length, which the engine ignores. A write
 of ``DMA_CTRL`` with ``START`` set is ignored as a whole (``DIRECTION`` keeps its value) while ``BUSY`` is set,
@@ -517,27 +545,30 @@ Meeting requests
 Resets
 ------
 
-``rst_n`` resets every control register, both FIFOs, the output register, the core and the host interface. The
-core soft reset (``CTRL.CORE_RESET`` held at 1) resets the sequencer, the three slots, the window, both stream
-FIFOs and the stream units' line state, but not the control registers, the host interface or the output
-register. While it is held, ``s_axis_tready`` is low, the core is halted and a run command is ignored. When it is
-released, ``STATUS.CORE_RESET`` stays 1 and a run command is ignored until the data memory holds no request and
-no table entry of the load-store port, so that the first access after the reset meets its bound. The core enters
-its reset in the cycle after the one in which ``bvalid`` of the setting write rises. It leaves its reset two
-cycles after the later of the cycle in which ``bvalid`` of the clearing write rises and the cycle after the data
-memory reports the load-store port idle, and it accepts a run command in the next cycle.
+``rst_n`` resets every control register, both FIFOs, the output register, the core and the host interface.
+``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low while the host interface is in reset and rise
+in the third cycle after ``rst_n`` rises (the synchronizer takes two cycles, the ready flop one). The core soft
+reset (``CTRL.CORE_RESET`` held at 1) resets the sequencer, the three slots, the window, both stream FIFOs and the
+stream units' line state, but not the control registers, the host interface or the output register. While it is
+held, ``s_axis_tready`` is low, the core is halted and a run command is ignored. When it is released,
+``STATUS.CORE_RESET`` stays 1 and a run command is ignored until the data memory holds no request and no table
+entry of the load-store port, so that the first access after the reset meets its bound. The core enters its reset
+in the cycle after the one in which ``bvalid`` of the setting write rises. It leaves its reset two cycles after the
+later of the cycle in which ``bvalid`` of the clearing write rises and the cycle after the data memory reports the
+load-store port idle, and it accepts a run command in the next cycle.
 Input beats accepted up to and including the cycle in which ``bvalid`` of the setting write rises, and not yet
 consumed by pops, are discarded with the input FIFO, and nothing of them reaches the core or ``m_axis``. From the
 next cycle ``s_axis_tready`` is low until the reset ends, and a beat offered then is taken after it.
 
-The DMA soft reset (``CTRL.DMA_RESET`` held at 1) starts a drain run by counters that only ``rst_n`` resets. No new
-AR or AW is issued, ``rready`` and ``bready`` stay high and the data is discarded, every AR, AW and W already
-offered stays unchanged until its handshake, and the remaining W beats of every accepted AW follow with ``wstrb``
-zero from the next beat on and ``wlast`` in place. The engine sends no new write to the instruction memory, the
-data memory or the shadow bank, and one already offered to the host is still taken. ``STATUS.DMA_RESET`` reads 1
-while the bit is set and until the drain has finished, and ``START`` is ignored over the same time. The transfer in
-progress ends with neither ``DONE`` nor ``ERROR`` set and without an interrupt, and ``BUSY`` falls when the drain has
-finished. The channel registers and the host keep their state.
+The DMA soft reset (``CTRL.DMA_RESET`` held at 1) starts a drain run by counters that only ``rst_n`` resets. The
+engine sees the bit from the cycle in which ``bvalid`` of the setting write rises. From that cycle ``rready`` and
+``bready`` stay high and the data is discarded, every AR, AW and W already offered stays unchanged until its
+handshake, and the remaining W beats of every accepted AW follow with ``wstrb`` zero from the next beat on and
+``wlast`` in place. From the next cycle no new AR or AW is issued, and the engine sends no new write to the
+instruction memory, the data memory or the shadow bank. One already offered to the host is still taken.
+``STATUS.DMA_RESET`` reads 1 while the bit is set and until the drain has finished, and ``START`` is ignored over
+the same time. The transfer in progress ends with neither ``DONE`` nor ``ERROR`` set and without an interrupt, and
+``BUSY`` falls when the drain has finished. The channel registers and the host keep their state.
 
 Test mode
 ---------

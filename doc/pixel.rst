@@ -234,13 +234,13 @@ Registers
      - RW
      - yes
      - 0
-     - [7:0] ``c0``, [14:8] ``c1``, [21:15] ``c2``, [28:22] ``c3`` (signed), [31:29] ``shift``
+     - [7:0] ``c0``, [14:8] ``c1``, [21:15] ``c2``, [28:22] ``c3`` (``c0`` to ``c3``, each signed), [31:29] ``shift``
    * - 0x0e4
      - ``CHROMA_UP``
      - RW
      - yes
      - 0
-     - [7:0] ``u0``, [15:8] ``u1`` (signed), [19:16] ``shift``
+     - [7:0] ``u0``, [15:8] ``u1`` (``u0`` and ``u1``, each signed), [19:16] ``shift``
 
 For example a seven-tap half-band filter with gain 128 is ``c0`` = 68, ``c1`` = 44, ``c2`` = 0, ``c3`` = -14,
 ``shift`` = 7, and the four-tap interpolation (-1, 9, 9, -1) / 16 is ``u0`` = 9, ``u1`` = -1, ``shift`` = 4.

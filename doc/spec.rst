@@ -145,7 +145,7 @@ Units outside the core (stream FIFOs, host, data memory, DMA) keep running. The 
      - port
    * - window advance ``adv``
      - ``1 + ROWS_PER_WORD`` (3 at 32 lanes)
-     - at least ``ADV_INTERVAL`` cycles after the previous ``adv``
+     - at least ``ADV_INTERVAL`` issue cycles after the previous ``adv``
    * - vector ALU
      - 2
      - every cycle
@@ -244,7 +244,7 @@ bundle holding the access. A bundle at an address past the end of instruction me
      - a plain access in the synchronisation window or a synchronisation access outside it
    * - 7
      - ``ADV_INTERVAL``
-     - ``adv`` issued fewer than ``ADV_INTERVAL`` cycles after the previous ``adv``
+     - ``adv`` issued fewer than ``ADV_INTERVAL`` issue cycles after the previous ``adv``
    * - 8
      - ``WRITE_CONFLICT``
      - see Write ports and conflicts
@@ -272,7 +272,8 @@ Bundle format
    * - [31:0]
      - pixel slot, 32 bits
 
-An all-zero slot field is a NOP in every slot, so the all-zero bundle does nothing. Field bits that an
+An all-zero slot field is a NOP in every slot, so the all-zero bundle does nothing. Opcode 0 is a NOP in every
+slot, whatever its other bits. Field bits that an
 instruction does not use are ignored. In the tables below, bit positions are within the slot.
 
 Scalar slot
@@ -603,12 +604,13 @@ body has at most 64 bundles. Which of the two supplies a bundle never changes th
 Run, halt and the program counter
 ---------------------------------
 
-After ``rst_n`` or a core soft reset the core is halted. Writing ``CTRL.RUN`` while the core is halted and not
-in reset clears ``CAUSE``, empties the loop stack and starts fetch at ``START_PC``. The core halts on ``halt``,
-on a program error, or when the host writes ``CTRL.HALT``. On a host halt no further bundle issues, and a bundle
-stalled in issue is abandoned without effect. In every case the instructions already issued complete their
-writes, and ``STATUS.HALTED`` and ``IRQ_STATUS.HALTED`` are set. ``PC`` holds the address of the last bundle
-that issued.
+After ``rst_n`` or a core soft reset the core is halted. Writing ``CTRL.RUN`` while the core is halted and not in
+reset clears ``CAUSE``, empties the loop stack and starts fetch at ``START_PC``. The bundle at ``START_PC`` issues
+3 cycles after ``bvalid`` of the run command rises. The core halts on ``halt``, on a program error, or when the
+host writes ``CTRL.HALT``. On a host halt no further bundle issues, and a bundle stalled in issue is abandoned
+without effect. In every case the instructions already issued complete their writes, and then ``STATUS.HALTED`` and
+``IRQ_STATUS.HALTED`` are set. ``PC`` holds the address of the last bundle that issued. The faulting bundle of a
+program error counts as issued, so after ``FETCH_RANGE`` ``PC`` holds its address modulo 2048.
 
 Stream access
 -------------
@@ -643,14 +645,15 @@ A sample sees a write that has taken effect in an earlier cycle. A width from 1 
 word and one group, and the register reads back the value written.
 
 ``wfl`` releases when the input holds at least ``WFL_THRESHOLD`` beats that have not been consumed by pops, or
-holds a beat with ``tlast`` that has not been consumed. At most 64 unconsumed beats are held, so a threshold above
-64 releases only on ``tlast``. ``wff`` releases when the oldest unconsumed beat has
-``tuser[0]`` set, and while the oldest unconsumed beat does not, it discards it. The zero groups that pad a short
-line ahead of the start-of-frame beat are discarded with it. After ``wff`` releases, the next pop returns
-component 0 of the frame's first group. Each release of ``wfl`` starts
-the line cycle count and sets ``IRQ_STATUS.LINE``. The count stops in the first cycle in which the next ``wfl``
-is in the issue stage, and ``LINE_CYCLES`` then holds the number of cycles from the release cycle to that cycle.
-A halt before the next ``wfl`` leaves ``LINE_CYCLES`` unchanged, as does the first ``wfl`` of a run.
+holds a beat with ``tlast`` that has not been consumed. A waiting ``wfl`` issues in the cycle after the handshake
+of the beat that meets its condition. At most ``64 + 3 * LANES * C / 8`` unconsumed beats are held (64 in the input
+FIFO and three groups), so a threshold above that releases only on ``tlast``. ``wff`` releases when the oldest
+unconsumed beat has ``tuser[0]`` set, and while the oldest unconsumed beat does not, it discards it. The zero
+groups that pad a short line ahead of the start-of-frame beat are discarded with it. After ``wff`` releases, the
+next pop returns component 0 of the frame's first group. Each release of ``wfl`` starts the line cycle count and
+sets ``IRQ_STATUS.LINE``. The count stops in the first cycle in which the next ``wfl`` is in the issue stage, and
+``LINE_CYCLES`` then holds the number of cycles from the release cycle (the issue cycle of the releasing ``wfl``)
+to that cycle. A halt before the next ``wfl`` leaves ``LINE_CYCLES`` unchanged, as does the first ``wfl`` of a run.
 
 ``push`` writes ``v[rd]`` as ``LANES / 8`` beats, lane 0 first. With the end-of-line flag it writes only the first
 ``ceil(r / 8)`` beats, where ``r = ((OUT_WIDTH - 1) mod LANES) + 1``, and the last of them carries ``tlast``.
@@ -688,7 +691,7 @@ is ``ILLEGAL`` on every advance):
   frame's last line is replicated downward by as many flush passes as the window has halo rows.
 
 A dot product issued ``1 + ROWS_PER_WORD`` cycles or more after an ``adv`` sees the window after that advance,
-and one issued earlier sees it before. An ``adv`` less than ``ADV_INTERVAL`` cycles after the previous one is
+and one issued earlier sees it before. An ``adv`` less than ``ADV_INTERVAL`` issue cycles after the previous one is
 ``ADV_INTERVAL`` (the oldest line's buffer reads both macro rows of the word and then writes them).
 
 Control register access from the core
