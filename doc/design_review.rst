@@ -219,5 +219,5 @@ architecture only. Rows T1 to T8 are the faults shown, each with the fix taken i
      - Only rows inside the frame are filled, so two slots are free during the last block row, and the next
        frame's first fill starts as soon as its set is taken.
      - top-level test ``back_to_back_4k60_first_fill`` (no vertical blanking, ``s_axis_tready`` never low). The
-       first fill starts at the frame start rather than during the last block row, which the smallest safe
+       first fill starts at the frame start rather than during the last block row, which the specification's safe
        ``OUTPUT_DELAY`` accounts for.

@@ -25,6 +25,9 @@ Features not in this release
        passes the reference line program in simulation (``make netlist-sim``), which is not a proof. The first
        attempt was refused (exit 2) while the core reset request still returned to the synchronizer's clear
        through a gate.
+   * - Lens distortion warp engine with bounded-latency fetch
+     - Not built. It is the third block of the requirements, after the temporal denoiser, and this release holds
+       no specification, RTL or test of it.
    * - DMA timing in the reference model
      - The bundle-level model holds the DMA registers, the start checks and the result of a transfer, but no bus
        timing. A test applies a transfer to the model when it sees ``BUSY`` fall, the cycle of a drain end comes
@@ -203,15 +206,22 @@ figures, failing tests and weaknesses.
      - At the architecture's estimate of 14,600 cycles for ``OUTPUT_DELAY`` at 4K60, with a read latency of
        275 +/- 25 cycles, lines leave 14,600 to 19,361 cycles after their input lines and ``LATE_LINE`` is set
        (``make tnr-targets``, tests ``throughput_4k60`` and ``back_to_back_4k60``, both marked ``xfail``). The
-       first fill of a frame starts at the frame start, when its set is known, and takes about 14,800 cycles at
-       that latency. The specification's smallest safe value includes that fill, and at its recommended 20,000
-       cycles every line leaves exactly 20,000 cycles after its input line with no late line and no input stall
+       first fill of a frame starts at the frame start, when its set is known, and the specification bounds it by
+       15,580 cycles at a read latency of 300 cycles. The specification's safe value of 19,484 includes that
+       fill, and at its recommended 20,000 cycles every line leaves exactly 20,000 cycles after its input line
+       with no late line and no input stall
        (``throughput_4k60_first_fill``, ``back_to_back_4k60_first_fill``). The first fill was not moved ahead of
        the frame start, because the frame's read buffer and validity are known only then.
    * - Eight lines of range at 4K60
-     - With ``RANGE_Y`` 8 the first fill is 12 lines, which at a read latency of 300 cycles needs more delay than
-       the output buffers allow at the 4K60 line period, so that build has no safe ``OUTPUT_DELAY`` at that rate
-       and latency. It is tested at reduced rates only.
+     - With ``RANGE_Y`` 8 the first fill is 12 lines. At a read latency of 300 cycles the specification's bound
+       on it is 23,180 cycles and its safe value 27,084, above the 21,264 that the output buffers allow at the
+       4K60 line period, so that build has a safe ``OUTPUT_DELAY`` at 4K60 only up to a read latency of 204
+       cycles. It is tested at reduced rates only.
+   * - Bound on the first fill
+     - The specification's bound on the first fill was checked against measured smallest safe values at
+       ``RANGE_Y`` 4 only (``WIDTH`` 64 to 4,096, read latencies of 16 to 516 cycles), where it held in every
+       case. No make target measures it. At ``RANGE_Y`` 8 it rests on the same issue rules of the fetch unit and
+       has not been measured.
    * - Sustained input rate
      - The input bursts at one beat a cycle within lines in many tests, but no figure of the sustained rate
        against read latency is measured.

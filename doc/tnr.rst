@@ -43,7 +43,8 @@ Formats
 
 Both streams carry the core's output format. A beat holds four pixels in eight 16-bit containers, from the
 least significant: Y0 Cb0 Y1 Cr0 Y2 Cb2 Y3 Cr2. Samples are 10 bits in the low bits of their container. The
-upper six bits of every input container are ignored, and output containers carry zeros there. ``tlast`` marks
+upper six bits of every input container and of every reference container read from memory are ignored, and
+output containers carry zeros there. ``tlast`` marks
 the last beat of a line and ``tuser`` the first beat of a frame.
 
 Inside the block a pixel is a luma sample ``Y[y][x]`` and a chroma sample ``C[y][x]``, where ``C`` is Cb at an
@@ -65,7 +66,9 @@ Frames and registers
 
 A frame starts when the input accepts a beat with ``tuser`` set while ``CTRL.ENABLE`` is 1. In that cycle the
 frame registers (``WIDTH``, ``HEIGHT``, ``OUTPUT_DELAY``, ``PENALTY``, ``BLEND_SHIFT``, the buffer bases and
-pitches, and the three tables) are taken as the frame's set. The set travels with the frame: each unit takes it
+pitches, and the three tables) are taken as the frame's set. The set holds every register write that took effect
+before the cycle of the frame's ``tuser`` handshake, which is every write whose last handshake is 2 or more cycles
+before it, and this holds for every register of the set alike. The set travels with the frame: each unit takes it
 at its own first block row of the frame, so the last block rows of one frame finish with that frame's set while
 the next frame arrives. A register write during a frame therefore affects the next frame.
 
@@ -206,28 +209,33 @@ A weight of 0 keeps the current sample and 64 takes the reference sample.
 Output release
 --------------
 
-The arrival of a line is the cycle in which its first beat is accepted on ``s_axis``, or for a line that the input
-unit repeats to complete a frame, the cycle in which the repetition begins. The first beat of output line ``L``
-is offered on ``m_axis`` exactly ``OUTPUT_DELAY`` cycles after the arrival of input line ``L``. A line that is not
-ready at that cycle, or that waits for the previous line to be accepted, is offered as soon as it can be and sets
-``STATUS.LATE_LINE``. With no late line, the delay from every input line to its output line is therefore the same
-for every line, frame and picture.
+The arrival of a line is the cycle in which its first beat is accepted on ``s_axis``. A line that the input unit
+repeats to complete a frame has an arrival of its own, the cycle in which the repetition of that line begins. The
+first beat of output line ``L`` is offered on ``m_axis`` exactly ``OUTPUT_DELAY`` cycles after the arrival of input
+line ``L``. A line that is not ready at that cycle, or that waits for the previous line to be accepted, is offered
+as soon as it can be and sets ``STATUS.LATE_LINE``. With no late line, the delay from every input line to its
+output line is therefore the same for every line, frame and picture.
 
-With input lines arriving every ``P`` cycles, ``m_axis_tready`` held high and a memory read latency of at most
-``Lr`` cycles, the smallest safe value is
+With input lines arriving every ``P`` cycles, ``m_axis_tready`` held high and the last beat of every read burst at
+most ``Lr`` cycles after the handshake of its AR, a safe value is
 
 .. code-block:: none
 
    OUTPUT_DELAY >= max(3 * P + WIDTH / 4, F) + WIDTH + 64
-   F = (K + 1) * WIDTH * (Lr + 70) / 192
+   F = max(Lr + B, N * (Lr + 80))
+   B = (K + 1) * WIDTH + 3 * M
+   N = ceil((4 * (K + 1) * M + 3 * ceil(M / 16)) / 12)
+   M = ceil(WIDTH / 64)
 
-``F`` is the time the first fill of a frame takes. It starts at the frame start, because only then is the frame's
-set known, and it brings ``(K + 1) * WIDTH`` beats at twelve reads of 16 beats per ``Lr + 70`` cycles. At 4K60
-(``P`` = 2,666, ``WIDTH`` = 3,840, ``K`` = 1) the first term decides up to a read latency of about 150 cycles and
-gives 12,862. At a read latency of 300 cycles ``F`` is 14,800 and the smallest safe value is 18,704. The
-recommended value at 4K60 is 20,000. A value above ``8 * P - 64`` holds the output buffers long enough to stall
-estimation and then the input, so with ``RANGE_Y`` 8 (``F`` = 22,200 at 300 cycles) the 4K60 rate has no safe
-value at that read latency.
+``F`` bounds the time that the first fill of a frame takes. It starts at the frame start, because only then is the
+frame's set known. The fill reads ``B`` beats, ``K + 1`` tile rows and three motion field rows of ``M`` beats each,
+in ``N`` rounds of at most twelve bursts of at most 16 beats. The read data channel carries one beat a cycle, which
+gives the first term of ``F``, and a round takes at most ``Lr + 80`` cycles, which gives the second. The value is
+safe but not always the smallest. At 4K60 (``P`` = 2,666, ``WIDTH`` = 3,840, ``K`` = 1) the first term decides up
+to ``Lr`` = 138 and gives 12,862. At ``Lr`` = 300, ``F`` is 15,580 and the safe value is 19,484. The recommended
+value at 4K60 is 20,000. A value above ``8 * P - 64`` holds the output buffers long enough to stall estimation and
+then the input. With ``RANGE_Y`` 8, ``F`` is 23,180 at ``Lr`` = 300, so the 4K60 rate has no safe value at that
+read latency, and it has one up to ``Lr`` = 204.
 
 Flow control
 ------------
@@ -266,7 +274,8 @@ Errors
      - padded to ``WIDTH`` by repeating its last pixel (``Y3`` for luma, ``Cb2`` and ``Cr2`` for chroma),
        ``STATUS.LINE_ERROR``
    * - line longer than ``WIDTH`` (no ``tlast`` on beat ``WIDTH / 4 - 1``)
-     - the line ends with that beat, later beats are dropped up to and including ``tlast``, ``STATUS.LINE_ERROR``
+     - the line ends with that beat, later beats are dropped up to and including ``tlast``, ``STATUS.LINE_ERROR``.
+       On the last line of a frame these surplus beats set ``LINE_ERROR`` only, not ``FRAME_ERROR``
    * - frame start before ``HEIGHT`` lines
      - a line in progress is padded as above (``STATUS.LINE_ERROR``), then the frame is completed by repeating its
        last line, so every output frame is ``WIDTH`` x ``HEIGHT``, ``STATUS.FRAME_ERROR``
@@ -288,10 +297,12 @@ leaves reset two cycles after ``rst_n`` rises. No channel is ready in the first 
 
 Writing ``CTRL.SOFT_RESET`` as 1 resets everything but the host registers. While it is set ``s_axis_tready`` is
 low, no new AR or AW is issued, read data is accepted and discarded, every accepted AW gets its remaining W beats
-with ``wstrb`` zero, and write responses are accepted. A beat already offered on ``m_axis`` is held until it is
-accepted. The block leaves the soft reset in the cycle after ``CTRL.SOFT_RESET`` is 0 and every outstanding read
-beat and write response has arrived. ``STATUS.RESET_ACTIVE`` is 1 until then. The soft reset marks the reference
-invalid and clears the frame-select bit. A frame cut by a soft reset ends at the beat on offer, and the next frame
-starts with ``tuser`` as usual.
+with ``wstrb`` zero, and write responses are accepted. ``s_axis_tready`` is low from the cycle in which ``bvalid``
+of the setting write rises, and no new AR or AW is offered from the cycle after it. AR and AW are driven from
+registers, so one that rises in the cycle ``bvalid`` rises was decided before and is drained like the others. A
+beat already offered on ``m_axis`` is held until it is accepted. The block leaves the soft reset in the cycle after
+``CTRL.SOFT_RESET`` is 0 and every outstanding read beat and write response has arrived. ``STATUS.RESET_ACTIVE`` is
+1 until then. The soft reset marks the reference invalid and clears the frame-select bit. A frame cut by a soft
+reset ends at the beat on offer, and the next frame starts with ``tuser`` as usual.
 
 Clearing ``CTRL.ENABLE`` takes effect between frames: a frame in progress completes, and no new frame starts.

@@ -72,7 +72,23 @@ Ports
 
 The AXI4-Lite slave follows the core's rules. It takes one read and one write at a time, answers an unmapped
 address or a write to a read-only register with ``SLVERR``, and honours ``wstrb`` by merging the written bytes
-into the register before the range check. A read and a write that arrive together are served write first.
+into the register before the range check. A read and a write that arrive together are served write first, and the
+read then starts one cycle later than the table gives.
+
+.. list-table:: Host access timing, counted from the cycle of the last address or data handshake
+   :header-rows: 1
+
+   * - Access
+     - Takes effect
+     - Response rises after
+   * - register read
+     - in the cycle before ``rvalid`` rises
+     - 2 cycles
+   * - register write
+     - in the cycle before ``bvalid`` rises
+     - 2 cycles
+
+A write or an event that takes effect in cycle ``e`` is seen from cycle ``e + 1``.
 
 Registers
 ---------
@@ -186,8 +202,34 @@ register's fields or puts a field out of its range. ``STATUS`` takes any value.
      - 64
      - bits 6:0, 0 to 64
 
-``STATUS.BUSY`` is 1 while any frame is in flight in any unit or any memory transfer is outstanding.
-``FRAME_DONE`` is set when the last beat of an output frame is accepted. A status event in the same cycle as a
-write that clears its bit leaves the bit set.
+``STATUS.BUSY`` is 1 while any frame is in flight in any unit or any memory transfer is outstanding. Each sticky
+bit of ``STATUS`` is set by an event that takes effect in the cycle below, so it reads 1 from the next cycle. An
+event that takes effect in the same cycle as a write that clears its bit leaves the bit set. For example
+``FRAME_DONE`` survives a clearing write whose ``bvalid`` rises up to 2 cycles after the handshake of the frame's
+last output beat, and is cleared by one whose ``bvalid`` rises 3 or more cycles after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event takes effect in
+   * - ``FRAME_DONE``
+     - the cycle after the handshake of the last beat of an output frame
+   * - ``LATE_LINE``
+     - a cycle from the one in which the late line's first beat is due up to the one in which that beat is first
+       offered
+   * - ``LINE_ERROR``
+     - the cycle after the handshake of the ``s_axis`` beat that ends a line short or is the last beat of a long
+       line, or after the first cycle in which a beat with ``tuser`` is offered while a line of an incomplete
+       frame is in progress
+   * - ``FRAME_ERROR``
+     - the cycle after the first cycle in which a beat with ``tuser`` is offered before the frame in progress has
+       ``HEIGHT`` lines, or after the handshake of a beat dropped between frames
+   * - ``READ_ERROR``
+     - the cycle after the handshake of a read data beat with ``SLVERR`` or ``DECERR``
+   * - ``WRITE_ERROR``
+     - the cycle after the handshake of a write response with ``SLVERR`` or ``DECERR``
+   * - ``CONFIG_ERROR``
+     - the fifth cycle after the handshake of the frame's ``tuser`` beat
 
 The register header for software is ``include/fbd_tnr_regs.h``.
