@@ -199,6 +199,54 @@ void wait_for_line() {
   check(d.model.run_until(100) == State::Halted, "three beats meet a threshold of three");
 }
 
+// A run that ends while a line is counted leaves LINE_CYCLES at the last completed line, and so does the first
+// wfl of the next run.
+void line_count_across_runs() {
+  enum class Ending { Halt, HostHalt, Error, CoreReset };
+  const std::pair<Ending, std::string> endings[] = {{Ending::Halt, "halt"},
+                                                    {Ending::HostHalt, "host halt"},
+                                                    {Ending::Error, "program error"},
+                                                    {Ending::CoreReset, "core soft reset"}};
+  for (const auto &ending : endings) {
+    const std::string tag = "line count across a " + ending.second + ": ";
+    Bench b;
+    b.csr(CSR_WFL_THRESHOLD, 0);
+
+    // first run, eleven cycles from the first release to the second wfl
+    b.put(0, s_wfl());
+    b.put(11, s_wfl());
+    if (ending.first == Ending::Halt) b.put(15, s_halt());
+    if (ending.first == Ending::Error) b.put(15, s_raw(0x3f, 0, 0, 0, 0, 0, 0));
+    if (ending.first == Ending::HostHalt || ending.first == Ending::CoreReset) b.put(12, s_j(12));
+
+    // second run, six cycles from its first release to its second wfl
+    b.put(100, s_wfl());
+    b.put(103, s_csrr(1, CSR_LINE_CYCLES));
+    b.put(106, s_wfl());
+    b.put(107, s_halt());
+
+    State state = b.go(0, 60);
+    if (ending.first == Ending::HostHalt) {
+      check(state == State::Running, tag + "still running before the host halt");
+      b.csr(CSR_CTRL, 1u << CTRL_HALT);
+    } else if (ending.first == Ending::CoreReset) {
+      check(state == State::Running, tag + "still running before the reset");
+      b.csr(CSR_CTRL, 1u << CTRL_CORE_RESET);
+      b.csr(CSR_CTRL, 0);
+    } else {
+      check(state == State::Halted, tag + "first run halts");
+    }
+    check(b.model.halted(), tag + "core halted after the first run");
+    expect_eq(b.model.line_cycles(), 11u, tag + "LINE_CYCLES after the first run");
+    expect_eq(b.model.cause(), ending.first == Ending::Error ? CAUSE_ILLEGAL : CAUSE_NONE, tag + "CAUSE");
+
+    check(b.go(100, 1000) == State::Halted, tag + "second run halts");
+    expect_eq(b.model.sreg(1), 11u, tag + "LINE_CYCLES after the first wfl of the second run");
+    expect_eq(b.model.line_cycles(), 6u, tag + "LINE_CYCLES after the second wfl of the second run");
+    expect_eq(b.model.cause(), CAUSE_NONE, tag + "CAUSE cleared by the run");
+  }
+}
+
 void push_trim() {
   const int lanes = config.lanes;
   struct Case {
@@ -283,6 +331,7 @@ void test_stream() {
   start_of_frame_mid_line();
   wait_for_frame();
   wait_for_line();
+  line_count_across_runs();
   push_trim();
   blocked_pop();
   width_per_line();
