@@ -155,6 +155,7 @@ Model::Coef Model::coef(int set) const {
 void Model::run() {
   if (!halted_ || core_reset_) return;
   cause_ = CAUSE_NONE;
+  error_pc_ = 0;
   loops_.clear();
   fetch_.clear();
   pending_.clear();

@@ -244,6 +244,7 @@ void line_count_across_runs() {
     expect_eq(b.model.sreg(1), 11u, tag + "LINE_CYCLES after the first wfl of the second run");
     expect_eq(b.model.line_cycles(), 6u, tag + "LINE_CYCLES after the second wfl of the second run");
     expect_eq(b.model.cause(), CAUSE_NONE, tag + "CAUSE cleared by the run");
+    expect_eq(b.model.error_pc(), 0u, tag + "ERROR_PC cleared by the run");
   }
 }
 
