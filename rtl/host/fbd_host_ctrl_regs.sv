@@ -161,6 +161,8 @@ module fbd_host_ctrl_regs
   end
 
   // line cycle count, from the wfl release to the next stop
+  // Every end of a run leaves the core halted, a core soft reset included, so
+  // the halted status drops an open count and the next run's first wfl stores nothing.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_active_q  <= 1'b0;
@@ -173,7 +175,7 @@ module fbd_host_ctrl_regs
       if (scalar_host_line_start) begin
         line_active_q  <= 1'b1;
         line_counter_q <= 32'd1;
-      end else if (scalar_host_line_stop) begin
+      end else if (scalar_host_line_stop || scalar_host_halted) begin
         line_active_q <= 1'b0;
       end else if (line_active_q) begin
         line_counter_q <= line_counter_q + 1'b1;

@@ -531,12 +531,12 @@ class Model {
       next.error_pc = 0;
     }
 
-    // line cycles, from the release cycle to the stop cycle
+    // line cycles, from the release cycle to the stop cycle; a halt drops an open count
     if (in.line_stop && line_active) next.line_cycles = static_cast<uint32_t>(cycle - line_start_cycle);
     if (in.line_start) {
       next.line_active = true;
       next.line_start_cycle = cycle;
-    } else if (in.line_stop) {
+    } else if (in.line_stop || in.halted) {
       next.line_active = false;
     }
 
