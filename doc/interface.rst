@@ -477,7 +477,8 @@ Each bit of ``IRQ_STATUS`` and ``ERROR_STATUS`` is set by an event that takes ef
    * - Bits
      - Event takes effect in
    * - ``IRQ_STATUS[0]``
-     - the first cycle in which ``STATUS.HALTED`` reads 1
+     - the first cycle in which ``STATUS.HALTED`` reads 1 after ``halt``, a program error or a host halt (a core
+       soft reset halts the core without this event)
    * - ``IRQ_STATUS[1]``
      - the cycle after the issue cycle of the faulting bundle, or after the cycle in which ``BOUND`` is raised
    * - ``IRQ_STATUS[2]``, ``ERROR_STATUS[0]`` and ``[1]``
