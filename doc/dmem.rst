@@ -210,8 +210,14 @@ Arbiter state
      - two bits
      - the requester that comes first in the round-robin order (load-store, DMA, host, cyclic)
    * - pending-address table
-     - two entries (load-store port, host), each a valid bit and a 10-bit word index in the window
-     - the word of an atomic between its load-phase grant and its store-phase grant
+     - two entries (load-store port, host), each a valid bit
+     - the word of an atomic between its load-phase grant and its store-phase grant. The word itself is read
+       from the requester's request register, which keeps it until the requester's next transfer.
+   * - request pairs
+     - three bits for each ordered pair of requesters
+     - whether the two requests share a bank, whether the first one's footprint covers the second one's word,
+       and whether it covers the second one's word index in the window. The bits are registered in the cycle in
+       which either request is transferred, so the grants start from flops.
    * - store-phase registers
      - one per atomic-capable requester
      - stage, old word, new word and the promoted bit

@@ -41,6 +41,7 @@ module fbd_dmem
 
   dmem_port_status_t [ REQUESTERS-1:0]                  port_arbiter_status;
   logic              [ REQUESTERS-1:0]                  port_arbiter_transfer;
+  dmem_footprint_t   [ REQUESTERS-1:0]                  port_arbiter_request_r;
   logic              [ REQUESTERS-1:0]                  arbiter_port_grant_g;
   logic              [ REQUESTERS-1:0]                  arbiter_port_store_grant_g;
   logic              [ REQUESTERS-1:0][DMEM_MACROS-1:0] port_bank_macros_g;
@@ -55,6 +56,9 @@ module fbd_dmem
   logic                                                 scalar_transfer;
   logic                                                 dma_transfer;
   logic                                                 host_transfer;
+  dmem_footprint_t                                      scalar_request_r;
+  dmem_footprint_t                                      dma_request_r;
+  dmem_footprint_t                                      host_request_r;
   logic              [DMEM_MACROS-1:0]                  scalar_macros_g;
   logic              [DMEM_MACROS-1:0]                  dma_macros_g;
   logic              [DMEM_MACROS-1:0]                  host_macros_g;
@@ -91,6 +95,7 @@ module fbd_dmem
       .arbiter_port_store_grant_g(arbiter_port_store_grant_g[REQ_SCALAR]),
       .port_arbiter_status       (scalar_status),
       .port_arbiter_transfer     (scalar_transfer),
+      .port_arbiter_request_r    (scalar_request_r),
       .port_bank_macros_g        (scalar_macros_g),
       .port_bank_row_g           (scalar_row_g),
       .port_bank_write_g         (scalar_write_g),
@@ -117,6 +122,7 @@ module fbd_dmem
       .arbiter_port_store_grant_g(arbiter_port_store_grant_g[REQ_DMA]),
       .port_arbiter_status       (dma_status),
       .port_arbiter_transfer     (dma_transfer),
+      .port_arbiter_request_r    (dma_request_r),
       .port_bank_macros_g        (dma_macros_g),
       .port_bank_row_g           (dma_row_g),
       .port_bank_write_g         (dma_write_g),
@@ -143,6 +149,7 @@ module fbd_dmem
       .arbiter_port_store_grant_g(arbiter_port_store_grant_g[REQ_HOST]),
       .port_arbiter_status       (host_status),
       .port_arbiter_transfer     (host_transfer),
+      .port_arbiter_request_r    (host_request_r),
       .port_bank_macros_g        (host_macros_g),
       .port_bank_row_g           (host_row_g),
       .port_bank_write_g         (host_write_g),
@@ -150,14 +157,15 @@ module fbd_dmem
       .port_idle                 (host_idle)
   );
 
-  assign port_arbiter_status   = {host_status, dma_status, scalar_status};
-  assign port_arbiter_transfer = {host_transfer, dma_transfer, scalar_transfer};
-  assign port_bank_macros_g    = {host_macros_g, dma_macros_g, scalar_macros_g};
-  assign port_bank_row_g       = {host_row_g, dma_row_g, scalar_row_g};
-  assign port_bank_write_g     = {host_write_g, dma_write_g, scalar_write_g};
-  assign port_bank_wdata_g     = {host_wdata_g, dma_wdata_g, scalar_wdata_g};
+  assign port_arbiter_status    = {host_status, dma_status, scalar_status};
+  assign port_arbiter_transfer  = {host_transfer, dma_transfer, scalar_transfer};
+  assign port_arbiter_request_r = {host_request_r, dma_request_r, scalar_request_r};
+  assign port_bank_macros_g     = {host_macros_g, dma_macros_g, scalar_macros_g};
+  assign port_bank_row_g        = {host_row_g, dma_row_g, scalar_row_g};
+  assign port_bank_write_g      = {host_write_g, dma_write_g, scalar_write_g};
+  assign port_bank_wdata_g      = {host_wdata_g, dma_wdata_g, scalar_wdata_g};
 
-  assign dmem_host_core_idle   = scalar_idle;
+  assign dmem_host_core_idle    = scalar_idle;
 
   logic unused_idle;
 
@@ -169,6 +177,7 @@ module fbd_dmem
       .rst_n                     (rst_n),
       .port_arbiter_status       (port_arbiter_status),
       .port_arbiter_transfer     (port_arbiter_transfer),
+      .port_arbiter_request_r    (port_arbiter_request_r),
       .arbiter_port_grant_g      (arbiter_port_grant_g),
       .arbiter_port_store_grant_g(arbiter_port_store_grant_g)
   );

@@ -7,6 +7,7 @@ module fbd_dmem_arbiter
 
     input dmem_port_status_t [REQUESTERS-1:0] port_arbiter_status,
     input logic              [REQUESTERS-1:0] port_arbiter_transfer,
+    input dmem_footprint_t   [REQUESTERS-1:0] port_arbiter_request_r,
 
     output logic [REQUESTERS-1:0] arbiter_port_grant_g,
     output logic [REQUESTERS-1:0] arbiter_port_store_grant_g
@@ -33,18 +34,20 @@ module fbd_dmem_arbiter
     return ((word ^ target) & care) == '0;
   endfunction
 
-  logic                                                       scalar_first_q;
-  logic              [REQUESTER_BITS-1:0]                     pointer_q;
-  logic              [    REQUESTERS-1:0]                     table_valid_q;
-  logic              [    REQUESTERS-1:0][SYNC_WORD_BITS-1:0] table_word_q;
-  logic              [    REQUESTERS-1:0][    REQUESTERS-1:0] older_q;
+  logic                                                   scalar_first_q;
+  logic              [REQUESTER_BITS-1:0]                 pointer_q;
+  logic              [    REQUESTERS-1:0]                 table_valid_q;
+  logic              [    REQUESTERS-1:0][REQUESTERS-1:0] older_q;
+  logic              [    REQUESTERS-1:0][REQUESTERS-1:0] overlap_q;
+  logic              [    REQUESTERS-1:0][REQUESTERS-1:0] covers_q;
+  logic              [    REQUESTERS-1:0][REQUESTERS-1:0] table_covers_q;
 
-  dmem_port_status_t [    REQUESTERS-1:0]                     status;
-  logic              [    REQUESTERS-1:0]                     table_hold;
-  logic              [    REQUESTERS-1:0]                     age_hold;
-  logic              [    REQUESTERS-1:0]                     eligible;
+  dmem_port_status_t [    REQUESTERS-1:0]                 status;
+  logic              [    REQUESTERS-1:0]                 table_hold;
+  logic              [    REQUESTERS-1:0]                 age_hold;
+  logic              [    REQUESTERS-1:0]                 eligible;
 
-  logic              [    REQUESTERS-1:0]                     waiting;
+  logic              [    REQUESTERS-1:0]                 waiting;
 
   assign status = port_arbiter_status;
 
@@ -54,22 +57,64 @@ module fbd_dmem_arbiter
     end
   end
 
+  // request registers as they will be in the next cycle
+  dmem_footprint_t [REQUESTERS-1:0] footprint_next;
+
+  always_comb begin
+    for (int unsigned request = 0; request < REQUESTERS; request++) begin
+      if (port_arbiter_transfer[request]) begin
+        footprint_next[request] = port_arbiter_request_r[request];
+      end else begin
+        footprint_next[request].word  = status[request].word;
+        footprint_next[request].care  = status[request].care;
+        footprint_next[request].banks = status[request].banks;
+      end
+    end
+  end
+
+  // Register the bank overlaps and word matches of each pair of requests when either one is
+  // transferred, to keep the compares out of the grant path. The table keeps no word of its own
+  // because an atomic's word stays in its request register until its store phase.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overlap_q      <= '0;
+      covers_q       <= '0;
+      table_covers_q <= '0;
+    end else begin
+      for (int unsigned first = 0; first < REQUESTERS; first++) begin
+        for (int unsigned second = 0; second < REQUESTERS; second++) begin
+          if (port_arbiter_transfer[first] || port_arbiter_transfer[second]) begin
+            overlap_q[first][second] <=
+                (footprint_next[first].banks & footprint_next[second].banks) != '0;
+            covers_q[first][second] <= covers(
+                footprint_next[first].word, footprint_next[first].care, footprint_next[second].word
+            );
+            table_covers_q[first][second] <= covers(
+                footprint_next[first].word,
+                footprint_next[first].care,
+                {
+                  SYNC_TAG, footprint_next[second].word[SYNC_WORD_BITS-1:0]
+                }
+            );
+          end
+        end
+      end
+    end
+  end
+
   // holds by the pending-address table and by age
   always_comb begin
     for (int unsigned request = 0; request < REQUESTERS; request++) begin
       table_hold[request] = 1'b0;
       age_hold[request]   = 1'b0;
       for (int unsigned entry = 0; entry < REQUESTERS; entry++) begin
-        if (table_valid_q[entry] && covers(
-                status[request].word, status[request].care, {SYNC_TAG, table_word_q[entry]}
-            )) begin
+        if (table_valid_q[entry] && table_covers_q[request][entry]) begin
           table_hold[request] = 1'b1;
         end
       end
       for (int unsigned other = 0; other < REQUESTERS; other++) begin
-        if (other != request && status[other].waiting && older_q[other][request] && covers(
-                status[other].word, status[other].care, status[request].word
-            )) begin
+        if (other != request && status[other].waiting && older_q[other][request] &&
+            covers_q[other][request]) begin
           age_hold[request] = status[request].atomic;
         end
       end
@@ -78,13 +123,13 @@ module fbd_dmem_arbiter
   end
 
   // grants: promoted store phases, waiting requests from the pointer, other store phases
-  logic [DMEM_BANKS-1:0] taken;
+  logic [REQUESTERS-1:0] granted;
   logic [REQUESTERS-1:0] store_first;
 
   assign store_first = REQUESTERS'(scalar_first_q ? 1 << REQ_SCALAR : 1 << REQ_HOST);
 
   always_comb begin
-    taken = '0;
+    granted = '0;
     arbiter_port_grant_g = '0;
     arbiter_port_store_grant_g = '0;
 
@@ -92,9 +137,9 @@ module fbd_dmem_arbiter
       for (int unsigned request = 0; request < REQUESTERS; request++) begin
         if (AtomicRequesters[request] && store_first[request] == (place == 0) &&
             status[request].store_ready && status[request].promoted &&
-            (status[request].banks & taken) == '0) begin
+            (overlap_q[request] & granted) == '0) begin
           arbiter_port_store_grant_g[request] = 1'b1;
-          taken = taken | status[request].banks;
+          granted[request] = 1'b1;
         end
       end
     end
@@ -104,9 +149,9 @@ module fbd_dmem_arbiter
         if (requester_after(
                 pointer_q, REQUESTER_BITS'(place)
             ) == REQUESTER_BITS'(request) && eligible[request] &&
-                (status[request].banks & taken) == '0) begin
+                (overlap_q[request] & granted) == '0) begin
           arbiter_port_grant_g[request] = 1'b1;
-          taken = taken | status[request].banks;
+          granted[request] = 1'b1;
         end
       end
     end
@@ -115,9 +160,9 @@ module fbd_dmem_arbiter
       for (int unsigned request = 0; request < REQUESTERS; request++) begin
         if (AtomicRequesters[request] && store_first[request] == (place == 0) &&
             status[request].store_ready && !status[request].promoted &&
-            (status[request].banks & taken) == '0) begin
+            (overlap_q[request] & granted) == '0) begin
           arbiter_port_store_grant_g[request] = 1'b1;
-          taken = taken | status[request].banks;
+          granted[request] = 1'b1;
         end
       end
     end
@@ -188,14 +233,12 @@ module fbd_dmem_arbiter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_valid_q <= '0;
-      table_word_q  <= '0;
     end else begin
       for (int unsigned entry = 0; entry < REQUESTERS; entry++) begin
         if (!AtomicRequesters[entry] || arbiter_port_store_grant_g[entry]) begin
           table_valid_q[entry] <= 1'b0;
         end else if (arbiter_port_grant_g[entry] && status[entry].atomic) begin
           table_valid_q[entry] <= 1'b1;
-          table_word_q[entry]  <= status[entry].word[SYNC_WORD_BITS-1:0];
         end
       end
     end

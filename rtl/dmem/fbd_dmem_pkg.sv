@@ -42,4 +42,11 @@ package fbd_dmem_pkg;
     logic [DMEM_BANKS-1:0] banks;
   } dmem_port_status_t;
 
+  // words and banks of a request as it enters its request register
+  typedef struct packed {
+    logic [WORD_ADDR_BITS-1:0] word;
+    logic [WORD_ADDR_BITS-1:0] care;
+    logic [DMEM_BANKS-1:0] banks;
+  } dmem_footprint_t;
+
 endpackage

@@ -24,6 +24,7 @@ module fbd_dmem_port
 
     output dmem_port_status_t                              port_arbiter_status,
     output logic                                           port_arbiter_transfer,
+    output dmem_footprint_t                                port_arbiter_request_r,
     output logic              [           DMEM_MACROS-1:0] port_bank_macros_g,
     output logic              [              ROW_BITS-1:0] port_bank_row_g,
     output logic                                           port_bank_write_g,
@@ -225,6 +226,10 @@ module fbd_dmem_port
   end
 
   assign port_arbiter_transfer = transfer;
+
+  assign port_arbiter_request_r.word = req.addr[DMEM_ADDR_BITS-1:2];
+  assign port_arbiter_request_r.care = footprint_care(req.size, BeatAlign, VectorAlign);
+  assign port_arbiter_request_r.banks = banks_r;
 
   // bank drive, used only in a cycle in which the arbiter grants this port
   assign port_bank_macros_g = macros_q;
