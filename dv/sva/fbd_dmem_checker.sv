@@ -179,6 +179,10 @@ module fbd_dmem_checker
     assert_store_on_own_word :
     assert property (@(posedge clk) disable iff (!rst_n) !store_off_word[requester]);
 
+    // The arbiter takes a table entry's word from the request register, so it must not be replaced.
+    assert_table_word_held :
+    assert property (@(posedge clk) disable iff (!rst_n) owned_q[requester] |-> !transfer[requester]);
+
     assert_controls_known :
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
         {req_valid[requester], req_ready[requester], rsp_valid[requester]}
