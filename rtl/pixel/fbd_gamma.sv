@@ -61,7 +61,6 @@ module fbd_gamma
   logic           [          Halves-1:0]                                        capture_half_q;
   logic                                                                         capture_entry_q;
   logic                                                                         capture_bank_q;
-  logic                                                                         read_half;
   gamma_point_t   [    GAMMA_COPIES-1:0]                                        read_point;
   gamma_point_t   [         Entries-1:0][         Halves-1:0][GAMMA_COPIES-1:0] hold_point;
   gamma_row_t     [         Entries-1:0][         Halves-1:0][GAMMA_COPIES-1:0] hold_row;
@@ -78,13 +77,15 @@ module fbd_gamma
 
   // multiply and add
   logic                                                                         multiply;
-  logic                                                                         multiply_entry;
   logic                                                                         multiply_half;
+  logic           [         Entries-1:0][         Halves-1:0]                   multiply_select;
+  logic           [         Entries-1:0][         Halves-1:0]                   multiply_select_q;
   logic                                                                         product_clk;
   logic                                                                         add;
   logic                                                                         result_clk;
   gamma_product_t [    GAMMA_COPIES-1:0]                                        product_next;
   gamma_product_t [    GAMMA_COPIES-1:0]                                        product_q;
+  logic           [       LANE_BITS-1:0]                                        zero_value;
   logic           [       LANE_BITS-1:0]                                        zero_value_q;
   logic           [    GAMMA_COPIES-1:0][      LANE_BITS-1:0]                   sum;
   logic           [    GAMMA_COPIES-1:0][      LANE_BITS-1:0]                   result_low_q;
@@ -147,19 +148,21 @@ module fbd_gamma
     end
   end
 
-  assign read_half = (Halves > 1) && read_half_q[Halves-1];
   assign gamma_tables_read = |read_half_q;
   assign gamma_tables_read_bank = read_bank_q;
   assign gamma_tables_capture_bank = capture_bank_q;
 
   // segment index and fraction
-  for (genvar copy = 0; copy < GAMMA_COPIES; copy++) begin : g_index
-    logic [         LANE_BITS-1:0] value;
-    logic [                   3:0] position;
-    logic [         LANE_BITS-1:0] normalised;
-    logic [GAMMA_SEGMENT_BITS-1:0] segment;
+  // Every lane is normalised before the half is picked, to keep the read half
+  // select off the leading-one search.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_index
+    logic         [         LANE_BITS-1:0] value;
+    logic         [                   3:0] position;
+    logic         [         LANE_BITS-1:0] normalised;
+    logic         [GAMMA_SEGMENT_BITS-1:0] segment;
+    gamma_point_t                          point;
 
-    assign value = operand_q[(Halves>1&&read_half)?copy+GAMMA_COPIES : copy];
+    assign value = operand_q[lane];
 
     always_comb begin
       position = '0;
@@ -172,11 +175,21 @@ module fbd_gamma
 
     assign normalised = value << (4'd15 - position);
     assign segment = {position, normalised[14:12]};
+    assign point = '{fraction: normalised[GAMMA_FRACTION_BITS-1:0], zero: !normalised[15]};
+  end
+
+  for (genvar copy = 0; copy < GAMMA_COPIES; copy++) begin : g_read
+    logic [GAMMA_SEGMENT_BITS-1:0] segment;
+
+    if (Halves > 1) begin : g_two_halves
+      assign segment = read_half_q[Halves-1] ? g_index[copy+GAMMA_COPIES].segment : g_index[copy].segment;
+      assign read_point[copy] = read_half_q[Halves-1] ? g_index[copy+GAMMA_COPIES].point : g_index[copy].point;
+    end else begin : g_one_half
+      assign segment = g_index[copy].segment;
+      assign read_point[copy] = g_index[copy].point;
+    end
+
     assign gamma_tables_read_address[copy] = {read_table_q, segment};
-    assign read_point[copy] = '{
-            fraction: normalised[GAMMA_FRACTION_BITS-1:0],
-            zero: !normalised[15]
-        };
   end
 
   // hold registers, one gated group per entry and half
@@ -257,7 +270,29 @@ module fbd_gamma
   // slope multiply, lanes of the low half first
   assign multiply_half = (Halves > 1) && stage_valid_q[AddStage];
   assign multiply = advance && (stage_valid_q[MultiplyStage] || multiply_half);
-  assign multiply_entry = multiply_half ? stage_entry_q[AddStage] : stage_entry_q[MultiplyStage];
+
+  // The hold entry and half of the next multiply are decoded from the stages
+  // behind it and registered, to keep the stage valids off the multiplier path.
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_select_entry
+    for (genvar half = 0; half < Halves; half++) begin : g_select_half
+      if (half == 0) begin : g_low
+        assign multiply_select[entry][half] = stage_valid_q[MultiplyStage-1] &&
+            !((Halves > 1) && stage_valid_q[MultiplyStage]) &&
+            (stage_entry_q[MultiplyStage-1] == 1'(entry));
+      end else begin : g_high
+        assign multiply_select[entry][half] = stage_valid_q[MultiplyStage] &&
+            (stage_entry_q[MultiplyStage] == 1'(entry));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      multiply_select_q <= '0;
+    end else if (advance) begin
+      multiply_select_q <= multiply_select;
+    end
+  end
 
   for (genvar copy = 0; copy < GAMMA_COPIES; copy++) begin : g_multiply
     gamma_point_t                                     point;
@@ -265,12 +300,17 @@ module fbd_gamma
     logic signed  [            GAMMA_FRACTION_BITS:0] fraction;
     logic signed  [LANE_BITS+GAMMA_FRACTION_BITS-1:0] product;
 
-    if (Halves > 1) begin : g_two_halves
-      assign point = hold_point[multiply_entry][multiply_half][copy];
-      assign row   = hold_row[multiply_entry][multiply_half][copy];
-    end else begin : g_one_half
-      assign point = hold_point[multiply_entry][0][copy];
-      assign row   = hold_row[multiply_entry][0][copy];
+    always_comb begin
+      point = '0;
+      row   = '0;
+      for (int entry = 0; entry < Entries; entry++) begin
+        for (int half = 0; half < Halves; half++) begin
+          if (multiply_select_q[entry][half]) begin
+            point = point | hold_point[entry][half][copy];
+            row   = row | hold_row[entry][half][copy];
+          end
+        end
+      end
     end
 
     assign fraction = {1'b0, point.fraction};
@@ -294,10 +334,19 @@ module fbd_gamma
       .gated_clk  (product_clk)
   );
 
+  always_comb begin
+    zero_value = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (|multiply_select_q[entry]) begin
+        zero_value = zero_value | hold_zero[entry];
+      end
+    end
+  end
+
   always_ff @(posedge product_clk) begin
     if (multiply) begin
       product_q <= product_next;
-      zero_value_q <= hold_zero[multiply_entry];
+      zero_value_q <= zero_value;
     end
   end
 
