@@ -67,7 +67,46 @@ module fbd_mac_lane
   end
 
   // accumulate, wrapping at ACC_BITS
-  assign total_3 = base_value_3 + ACC_BITS'(signed'(sum_3));
+  // The bits above the sum are the base, its increment or its decrement, picked
+  // by the sign and the low carry, to keep the bypass loop to SUM_BITS of carry.
+  // The increment and decrement are written as logic because synthesis folds
+  // adders behind the pick back into one carry chain.
+  localparam int unsigned HIGH_BITS = ACC_BITS - SUM_BITS;
+
+  logic [SUM_BITS:0] low_3;
+  logic [HIGH_BITS-1:0] base_high_3;
+  logic [HIGH_BITS-1:0] base_plus_3;
+  logic [HIGH_BITS-1:0] base_minus_3;
+  logic [1:0] sign_carry_3;
+  logic [HIGH_BITS-1:0] high_3;
+
+  assign low_3 = {1'b0, base_value_3[SUM_BITS-1:0]} + {1'b0, sum_3};
+  assign base_high_3 = base_value_3[ACC_BITS-1:SUM_BITS];
+
+  always_comb begin
+    logic ones_below;
+    logic zeros_below;
+    ones_below  = 1'b1;
+    zeros_below = 1'b1;
+    for (int i = 0; i < HIGH_BITS; i++) begin
+      base_plus_3[i] = base_high_3[i] ^ ones_below;
+      base_minus_3[i] = base_high_3[i] ^ zeros_below;
+      ones_below = ones_below & base_high_3[i];
+      zeros_below = zeros_below & !base_high_3[i];
+    end
+  end
+
+  assign sign_carry_3 = {sum_3[SUM_BITS-1], low_3[SUM_BITS]};
+
+  always_comb begin
+    unique case (sign_carry_3)
+      2'b01:   high_3 = base_plus_3;
+      2'b10:   high_3 = base_minus_3;
+      default: high_3 = base_high_3;
+    endcase
+  end
+
+  assign total_3 = {high_3, low_3[SUM_BITS-1:0]};
 
   // Round half up as ((s >>> (shift - 1)) + 1) >>> 1, which equals
   // (s + 2^(shift-1)) >>> shift and needs only an incrementer here.
