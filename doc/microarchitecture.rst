@@ -84,7 +84,8 @@ Pipeline stages
 
 The dot product's base (zero, the bias or accumulator ``acc``) is selected in +2 and registered. When the dot
 product in +3 writes the accumulator that the one in +2 reads, the +3 sum is forwarded into that register, so
-back-to-back accumulation runs at one per cycle.
+back-to-back accumulation runs at one per cycle. The +3 adder carries only through the 31 bits of the sum, and
+the sign of the sum and that carry pick the upper 9 bits from the base, the base plus one or the base minus one.
 
 Each advance reads word ``k + 1`` of every stored line ahead into hold registers, so the shift always comes
 from registers and never from a macro output. The end-of-pass advance reads word 0 for the next pass, before

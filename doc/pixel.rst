@@ -351,7 +351,9 @@ Each of the 16 table copies has one ``fbd_ram_sp`` of 512 x 32 bits per bank (ro
 wrapper maps to two ``fakeram7_256x32`` macros, 64 macros in all. Copy ``i`` serves lane ``i`` and, at 32
 lanes, lane ``16 + i``. Every read launched is captured into a hold register in the next cycle. The two hold
 entries alternate between successive gammas, so the rows of a gamma frozen by a stall survive the reads of the
-next one.
+next one. Every lane of the operand is normalised at once, and the read half then picks one address and point
+per copy. The hold entry and half that the multiply reads are decoded from the stage behind it and registered
+one cycle ahead.
 
 .. list-table:: Gamma pipeline
    :header-rows: 1
