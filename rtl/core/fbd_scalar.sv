@@ -100,22 +100,32 @@ module fbd_scalar
 );
 
   // decode, an out-of-range bundle is not decoded
+  //
+  // The range fault clears the decoded bundle rather than the fetched one, and register reads and
+  // immediates take the fetched bundle, to keep the fault off the write-back path. A cleared bundle
+  // has no effect, so nothing read from the fetched one is kept.
   bundle_t        bundle_e;
+  scalar_decode_t fetched_scalar_decode_e;
+  vector_decode_t fetched_vector_decode_e;
+  pixel_decode_t  fetched_pixel_decode_e;
   scalar_decode_t scalar_decode_e;
   vector_decode_t vector_decode_e;
   pixel_decode_t  pixel_decode_e;
-
-  assign bundle_e = fetch_scalar_range_fault_e ? '0 : fetch_scalar_bundle_e;
 
   fbd_decode #(
       .LANES   (LANES),
       .WIN_ROWS(WIN_ROWS)
   ) u_decode (
-      .bundle_e       (bundle_e),
-      .scalar_decode_e(scalar_decode_e),
-      .vector_decode_e(vector_decode_e),
-      .pixel_decode_e (pixel_decode_e)
+      .bundle_e       (fetch_scalar_bundle_e),
+      .scalar_decode_e(fetched_scalar_decode_e),
+      .vector_decode_e(fetched_vector_decode_e),
+      .pixel_decode_e (fetched_pixel_decode_e)
   );
+
+  assign bundle_e = fetch_scalar_range_fault_e ? '0 : fetch_scalar_bundle_e;
+  assign scalar_decode_e = fetch_scalar_range_fault_e ? '0 : fetched_scalar_decode_e;
+  assign vector_decode_e = fetch_scalar_range_fault_e ? '0 : fetched_vector_decode_e;
+  assign pixel_decode_e = fetch_scalar_range_fault_e ? '0 : fetched_pixel_decode_e;
 
   // scalar registers
   logic                       srf_write_a;
@@ -137,9 +147,9 @@ module fbd_scalar
       .write_b      (srf_write_b),
       .write_index_b(srf_index_b),
       .write_data_b (srf_data_b),
-      .read_index_a (bundle_e.scalar.ra),
-      .read_index_b (bundle_e.scalar.rb),
-      .read_index_c (bundle_e.vector.fields[SREG_INDEX_BITS-1:0]),
+      .read_index_a (fetch_scalar_bundle_e.scalar.ra),
+      .read_index_b (fetch_scalar_bundle_e.scalar.rb),
+      .read_index_c (fetch_scalar_bundle_e.vector.fields[SREG_INDEX_BITS-1:0]),
       .read_data_a  (ra_value_e),
       .read_data_b  (rb_value_e),
       .read_low_c   (bcast_value_e)
@@ -155,7 +165,7 @@ module fbd_scalar
       .condition_e     (scalar_decode_e.branch_condition),
       .ra_value_e      (ra_value_e),
       .rb_value_e      (rb_value_e),
-      .imm_e           (bundle_e.scalar.imm),
+      .imm_e           (fetch_scalar_bundle_e.scalar.imm),
       .alu_result_e    (alu_result_e),
       .branch_taken_e  (branch_taken_e)
   );
@@ -208,7 +218,7 @@ module fbd_scalar
       .scalar_decode_e      (scalar_decode_e),
       .ra_value_e           (ra_value_e),
       .rb_value_e           (rb_value_e),
-      .imm_e                (bundle_e.scalar.imm),
+      .imm_e                (fetch_scalar_bundle_e.scalar.imm),
       .rd_e                 (bundle_e.scalar.rd),
       .vector_data_e        (vector_lsu_rdata_e),
       .pc_e                 (fetch_scalar_pc_e),

@@ -22,7 +22,8 @@ module fbd_scalar_regfile
 
   logic [SREG_BITS-1:0] register_value[SREG_COUNT];
 
-  // port a and port b never name one register in one cycle, the write scoreboard faults that case
+  // Port a and port b never name one register in one cycle, the write scoreboard faults that case.
+  // The data is selected by port b, because port a's write enable settles late in the issue cycle.
   for (genvar index = 0; index < SREG_COUNT; index++) begin : g_register
     logic                 select_a;
     logic                 select_b;
@@ -34,7 +35,7 @@ module fbd_scalar_regfile
     assign select_a = write_a && write_index_a == SREG_INDEX_BITS'(index);
     assign select_b = write_b && write_index_b == SREG_INDEX_BITS'(index);
     assign register_write = select_a || select_b;
-    assign register_wdata = select_a ? write_data_a : write_data_b;
+    assign register_wdata = select_b ? write_data_b : write_data_a;
 
     fbd_clock_gate u_clock_gate_register (
         .clk        (clk),
