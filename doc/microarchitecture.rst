@@ -188,6 +188,12 @@ the write-port scoreboard that detects ``WRITE_CONFLICT``, the error priority, t
 sequencer. It issues the vector slot's instruction to ``fbd_vector`` only when the bundle issues and the vector
 instruction is a legal non-NOP, so ``fbd_vector`` never decodes errors.
 
+An out-of-range bundle is decoded like any other, and the range fault then clears every decoded effect.
+Register reads and immediates take the fetched bits, which keeps the fault off the register write-back path,
+and nothing read for a cleared bundle is kept. The register file selects its write data by port B, because the
+enable of port A depends on the address checks and settles late in E. The two ports never name one register
+in the same cycle, because the write scoreboard faults that case.
+
 .. list-table::
    :header-rows: 1
 
