@@ -55,6 +55,7 @@ report_cell_usage > $build_dir/gatesyn_cells.txt
 report_memories > $build_dir/gatesyn_memories.txt
 report_checks -path_count 10 -format end > $build_dir/gatesyn_checks.txt
 report_checks -path_count 1000000 -slack_max 0 -format end > $build_dir/gatesyn_failing.txt
+report_checks -path_count 5 -format full > $build_dir/gatesyn_paths.txt
 # the fate of every register bit, for the bits that FLOW-050 counts as constant
 write_register_record $build_dir/gatesyn_registers.txt
 
