@@ -1,10 +1,40 @@
 set report_dir $::env(REPORTS_DIR)
 
+# worst paths per corner without the preset and clear arcs, for comparison
+foreach corner $::env(CORNERS) {
+  foreach {delay check} {max setup min hold} {
+    report_checks -path_delay $delay -corner $corner -group_path_count 1 -endpoint_path_count 1 \
+      -format json > $report_dir/6_paths_${corner}_${check}_no_clear_arcs.json
+  }
+}
+
+# The core soft reset is asserted through the clear pins of its synchronizer and
+# of the core registers, whose cleared outputs are sampled at the next edge. The
+# timer follows no path through a preset or clear arc unless told to, so both
+# switches are set here rather than left to the defaults.
+set ::sta_recovery_removal_checks_enabled 1
+set ::sta_preset_clear_arcs_enabled 1
+
 # worst paths per corner
 foreach corner $::env(CORNERS) {
   foreach {delay check} {max setup min hold} {
     report_checks -path_delay $delay -corner $corner -group_path_count 10 -endpoint_path_count 1 \
       -format json > $report_dir/6_paths_${corner}_${check}.json
+  }
+}
+
+# core reset assertion, from the request register through the synchronizer's clear arc
+set reset_request [get_cells -quiet core_reset_request_n_q*]
+set reset_sync_outputs [get_pins -quiet -of_objects [get_cells -quiet u_core_reset_sync*] -filter "direction == output"]
+if {[llength $reset_request] == 0 || [llength $reset_sync_outputs] == 0} {
+  error "no core reset request register or synchronizer in the layout"
+}
+foreach corner $::env(CORNERS) {
+  foreach {delay check} {max setup min hold} {
+    report_checks -path_delay $delay -corner $corner -from $reset_request -through $reset_sync_outputs \
+      -group_path_count 10 -endpoint_path_count 1 -format json > $report_dir/6_reset_assertion_${corner}_${check}.json
+    report_checks -path_delay $delay -corner $corner -from $reset_request -through $reset_sync_outputs \
+      -fields {fanout cap slew} -digits 1 > $report_dir/6_reset_assertion_${corner}_${check}.txt
   }
 }
 
