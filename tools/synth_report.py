@@ -11,9 +11,16 @@ UNITS = ("u_core/u_fetch", "u_core/u_scalar", "u_core/u_vector", "u_core/u_windo
          "u_host", "u_stream_in", "u_stream_out", "u_dmem", "u_dma")
 REST = "clk"
 STALL_PATH = True
+CORE_RESET = True
 STALL_SHARE_LIMIT = 0.25
 
-ESTIMATE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([0-9.]+); (.*)$")
+# the timers and what each takes for clocks and wires
+OPENSTA = "OpenSTA, ideal clocks and reset nets, pin loads, no wires, preset and clear arcs on"
+OPENSTA_DATA_PINS = "OpenSTA, ideal clocks, pin loads, no wires, preset and clear arcs off"
+GATESYN = "gatesyn report_checks at SS, ideal clocks, a wire load per sink scaled by the netlist area, no wire delay"
+ESTIMATE = "gatesyn layout estimate at SS (FLOW-040), placed wires, clock tree and port buffers"
+
+ESTIMATE_LINE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([0-9.]+); (.*)$")
 SELF_CHECK = re.compile(r"\[PROOF-001\] self-check: (.*)$")
 RESULT = re.compile(r"^(worst slack|total negative slack) (-?[0-9.]+)$")
 SYNTHESIS_ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from \S+$")
@@ -23,6 +30,7 @@ COUNT = re.compile(r"^(\S+) (\d+)$")
 GATE = re.compile(r"^(period ([0-9.]+)|cell (\S+) (\S+))$")
 GROUP = re.compile(r"^(\S+)\s+(-?[0-9.]+|Slack)$")
 STALL = re.compile(r"^\s*(Startpoint: (\S+)|Endpoint: (\S+)|(-?[0-9.]+)\s+slack \((MET|VIOLATED)\))$", re.MULTILINE)
+IDEAL_RESET = re.compile(r"^(\S+) (\S+) (\d+)$")
 WRAPPER_CELL = re.compile(r"^\s*(ICG\w+) u_icg \(", re.MULTILINE)
 
 
@@ -72,7 +80,7 @@ def unit_of(name):
 
 def collect_synthesis(build):
     log = read(build, "gatesyn.log").splitlines()
-    estimates = [match for match in map(ESTIMATE.search, log) if match]
+    estimates = [match for match in map(ESTIMATE_LINE.search, log) if match]
     checks = [match for match in map(SELF_CHECK.search, log) if match]
     if not estimates or not checks:
         raise ReportError("no cell and area line or no self-check line in the synthesis log")
@@ -80,6 +88,11 @@ def collect_synthesis(build):
                    if match)
     if len(results) != 2:
         raise ReportError("no worst or total negative slack in gatesyn_results.txt")
+    slacks = [float(match.group(2)) for match in parse(build, "gatesyn_checks.txt", SYNTHESIS_ENDPOINT, skip="#")]
+    if not slacks:
+        raise ReportError("no endpoint in gatesyn_checks.txt")
+    if abs(min(slacks) - float(results["worst slack"])) > 0.001:
+        raise ReportError("the worst slack of gatesyn_checks.txt differs from that of gatesyn_results.txt")
     failing = {}
     # report_checks prints this one line, and nothing else, when no endpoint is below zero
     lines = [line.strip() for line in read(build, "gatesyn_failing.txt").splitlines() if line.strip()]
@@ -98,7 +111,8 @@ def collect_synthesis(build):
             "clock_out_of_reach": "yes" if any("FLOW-042" in line for line in log) else "no",
             "clock_gate_cell": wrapper.group(1) if wrapper else "missing",
             "synthesis_seconds": int(times[1]) - int(times[0]), "total_seconds": int(times[2]) - int(times[0]),
-            "worst": float(results["worst slack"]), "tns": float(results["total negative slack"]),
+            "worst": min(slacks), "results_worst": float(results["worst slack"]),
+            "tns": float(results["total negative slack"]),
             "failing": failing}
 
 
@@ -108,6 +122,18 @@ def collect_corner(build, corner):
              (match.groups() for match in parse(build, base + ".worst", WORST))}
     if len(worst) != 4:
         raise ReportError(f"no setup or hold slack in {base}.worst")
+    data_pins = {f"{kind} {delay}": float(value) for kind, delay, value in
+                 (match.groups() for match in parse(build, base + ".worst_data_pins", WORST))}
+    if len(data_pins) != 2:
+        raise ReportError(f"no setup or hold slack in {base}.worst_data_pins")
+    ideal = [match.groups() for match in parse(build, base + ".ideal_resets", IDEAL_RESET)]
+    if not ideal:
+        raise ReportError(f"no reset net taken as ideal in {base}.ideal_resets")
+    reset = None
+    if CORE_RESET:
+        reset = {"text": read(build, base + ".reset.txt")}
+        for kind in ("setup", "hold"):
+            reset[kind] = paths(build, f"{base}.reset.{kind}.json")
     groups = []
     for match in parse(build, base + ".groups", GROUP, skip="---"):
         if match.group(2) == "Slack":
@@ -157,7 +183,7 @@ def collect_corner(build, corner):
         if len(stall) != 3:
             raise ReportError(f"no start, end or slack in {base}.stall.txt")
         stall["slack"] = float(stall["slack"])
-    return {"worst": worst, "groups": {"setup": groups[0], "hold": groups[1]}, "failing": failing, "cells": cells,
+    return {"worst": worst, "data_pins": data_pins, "ideal": ideal, "reset": reset, "groups": {"setup": groups[0], "hold": groups[1]}, "failing": failing, "cells": cells,
             "period": period, "gates": gates, "strays": strays, "stall": stall,
             "stall_share": stall["slack"] / period if stall else None, "stall_text": stall_text,
             "group_paths": {kind: paths(build, f"{base}.groups.{kind}.json") for kind in ("setup", "hold")},
@@ -169,8 +195,16 @@ def label(unit):
 
 
 def stall_line(corner, data):
-    return (f"core stall at {corner}: slack {data['stall']['slack']:.1f} ps, {100 * data['stall_share']:.1f}% "
+    return (f"core stall at {corner} ({OPENSTA}): slack {data['stall']['slack']:.1f} ps, {100 * data['stall_share']:.1f}% "
             f"of the period left, {data['stall']['start']} -> {data['stall']['end']}")
+
+
+def reset_line(corner, data):
+    parts = []
+    for kind in ("setup", "hold"):
+        path = min(data["reset"][kind], key=lambda found: found["slack"])
+        parts.append(f"{kind} {path['slack']:.1f} ps ({path['start']} -> {path['end']})")
+    return f"core reset assertion at {corner} ({OPENSTA}): " + ", ".join(parts)
 
 
 def path_line(path, group=False):
@@ -188,18 +222,34 @@ def write_report(top, synthesis, corners, out):
     out("".join(f"stray_cell {name}\n" for name in slow["strays"]))
     if STALL_PATH:
         out("".join(stall_line(corner, corners[corner]) + "\n" for corner in CORNERS))
+    if CORE_RESET:
+        out("".join(reset_line(corner, corners[corner]) + "\n" for corner in CORNERS))
 
-    out("\n== synthesis timing at SS, ideal clocks, wires by fan-out, before repair\n")
-    out(f"worst_setup {synthesis['worst']:.1f}\nsetup_tns {synthesis['tns']:.1f}\n")
+    out(f"\n== synthesis timing, {GATESYN}, before repair\n")
+    out(f"worst_setup {synthesis['worst']:.1f}\nsetup_tns {synthesis['tns']:.1f}\n"
+        f"endpoints_below_zero {sum(count for count, _ in synthesis['failing'].values())}\n")
+    out(f"\n== layout estimate, {ESTIMATE}\n{synthesis['estimate']}\n")
 
-    out("\n== worst slack, netlist timer, ideal clocks, no wire load\n")
+    out(f"\n== worst slack, {OPENSTA}\n")
     out(f"{'corner':<8}{'setup':>10}{'setup tns':>12}{'hold':>10}{'hold tns':>12}\n")
     for corner in CORNERS:
         worst = corners[corner]["worst"]
         out(f"{corner:<8}{worst['worst slack max']:>10.1f}{worst['tns max']:>12.1f}"
             f"{worst['worst slack min']:>10.1f}{worst['tns min']:>12.1f}\n")
 
-    out("\n== units (endpoints below zero at SS by the netlist timer and by the synthesis timer)\n")
+    out(f"\n== worst slack, {OPENSTA_DATA_PINS}, and the change with the arcs on\n")
+    out(f"{'corner':<8}{'setup':>10}{'change':>10}{'hold':>10}{'change':>10}\n")
+    for corner in CORNERS:
+        worst, before = corners[corner]["worst"], corners[corner]["data_pins"]
+        out(f"{corner:<8}{before['worst slack max']:>10.1f}"
+            f"{worst['worst slack max'] - before['worst slack max']:>+10.1f}"
+            f"{before['worst slack min']:>10.1f}{worst['worst slack min'] - before['worst slack min']:>+10.1f}\n")
+
+    out("\n== reset nets taken as ideal (driver, cell, loads)\n")
+    out("".join(f"{pin} {cell} {loads}\n" for pin, cell, loads in slow["ideal"]))
+
+    out("\n== units (endpoints below zero at SS by OpenSTA and by gatesyn report_checks)\n")
+    out(f"slacks and failing: {OPENSTA}; synth and worst: {GATESYN}\n")
     out(f"{'unit':<18}{'cells':>9}{'gates':>7}{'SS setup':>10}{'SS hold':>10}{'FF setup':>10}{'FF hold':>10}"
         f"{'failing':>9}{'synth':>7}{'worst':>10}\n")
     for unit in UNITS + (REST,):
@@ -212,15 +262,20 @@ def write_report(top, synthesis, corners, out):
 
     for corner in CORNERS:
         for kind in ("setup", "hold"):
-            out(f"\n== worst {kind} paths at {corner}\n")
+            out(f"\n== worst {kind} paths at {corner}, {OPENSTA}\n")
             out("".join(map(path_line, sorted(corners[corner][kind], key=lambda path: path["slack"])[:10])))
     for corner, kind in (("SS", "setup"), ("FF", "hold")):
-        out(f"\n== worst {kind} path per unit at {corner}\n")
+        out(f"\n== worst {kind} path per unit at {corner}, {OPENSTA}\n")
         out("".join(path_line(path, group=True) for path in corners[corner]["group_paths"][kind]))
+
+    for corner in CORNERS if CORE_RESET else ():
+        out(f"\n== core reset assertion paths at {corner}, {OPENSTA}\n")
+        out(corners[corner]["reset"]["text"])
 
     for corner in CORNERS if STALL_PATH else ():
         if corners[corner]["stall_share"] < STALL_SHARE_LIMIT:
-            out(f"\n== core stall path at {corner}, under {100 * STALL_SHARE_LIMIT:.0f}% of the period left\n")
+            out(f"\n== core stall path at {corner}, under {100 * STALL_SHARE_LIMIT:.0f}% of the period left, "
+                f"{OPENSTA}\n")
             out(corners[corner]["stall_text"])
 
 
@@ -229,13 +284,15 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--top", required=True)
     parser.add_argument("--units", help="comma-separated instance paths of the kept units")
-    parser.add_argument("--no-stall-path", action="store_true", help="the top has no core stall path")
+    parser.add_argument("--no-stall-path", action="store_true",
+                        help="the top has no core, so neither a core stall path nor a core soft reset")
     arguments = parser.parse_args()
 
-    global UNITS, STALL_PATH
+    global UNITS, STALL_PATH, CORE_RESET
     if arguments.units:
         UNITS = tuple(arguments.units.split(","))
     STALL_PATH = not arguments.no_stall_path
+    CORE_RESET = STALL_PATH
 
     try:
         synthesis = collect_synthesis(arguments.build)
@@ -250,23 +307,33 @@ def main():
 
     failed = [f"{corner} {kind}" for corner in CORNERS for kind, delay in (("setup", "max"), ("hold", "min"))
               if corners[corner]["worst"][f"worst slack {delay}"] < 0]
+    if synthesis["worst"] < 0:
+        failed.append("gatesyn report_checks setup")
+    for corner in CORNERS if CORE_RESET else ():
+        for kind in ("setup", "hold"):
+            if min(path["slack"] for path in corners[corner]["reset"][kind]) < 0:
+                failed.append(f"{corner} core reset assertion {kind}")
     if synthesis["clock_gate_cell"] == "missing":
         failed.append("clock gate cell")
     if corners["SS"]["strays"]:
         failed.append("clock gate or latch cells outside the wrapper")
-    lines = [f"{corner} netlist timer: worst setup slack {corners[corner]['worst']['worst slack max']:.1f} ps, "
+    lines = [f"{corner} ({OPENSTA}): worst setup slack {corners[corner]['worst']['worst slack max']:.1f} ps, "
              f"worst hold slack {corners[corner]['worst']['worst slack min']:.1f} ps" for corner in CORNERS]
+    lines += [f"{corner} ({OPENSTA_DATA_PINS}): worst setup slack "
+              f"{corners[corner]['data_pins']['worst slack max']:.1f} ps, worst hold slack "
+              f"{corners[corner]['data_pins']['worst slack min']:.1f} ps" for corner in CORNERS]
+    lines += [reset_line(corner, corners[corner]) for corner in CORNERS] if CORE_RESET else []
     lines += [
+        f"{GATESYN}: worst setup slack {synthesis['worst']:.1f} ps, "
+        f"{sum(count for count, _ in synthesis['failing'].values())} endpoints below zero",
+        f"{ESTIMATE}: {synthesis['estimate']}",
         f"cells {synthesis['cells']}, registers {synthesis['registers']}, area {synthesis['area_um2']} um2, "
         f"{synthesis['total_seconds']} s",
-        f"synthesis estimate: {synthesis['estimate']}",
-        f"synthesis timer at SS with wires by fan-out: worst setup slack {synthesis['worst']:.1f} ps, "
-        f"{sum(count for count, _ in synthesis['failing'].values())} endpoints below zero",
     ]
     lines += [stall_line("SS", corners["SS"])] if STALL_PATH else []
     lines += [
         f"clock gates {sum(corners['SS']['gates'].values())}, wrapper cell {synthesis['clock_gate_cell']}",
-        "timing met at both corners" if not failed else "failed: " + ", ".join(failed),
+        "timing met at both corners and by gatesyn report_checks" if not failed else "failed: " + ", ".join(failed),
     ]
     with open(os.path.join(arguments.build, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines) + "\n")

@@ -18,6 +18,81 @@ read_sdc $::env(SYNTH_SDC)
 # pins, so recovery and removal are left to the layout timing.
 set sta_recovery_removal_checks_enabled 0
 
+# worst slack on data pins alone, for comparison with the figures below
+report_worst_slack -max -digits 1 > $report_base.worst_data_pins
+report_worst_slack -min -digits 1 >> $report_base.worst_data_pins
+
+# synchronized reset trees, from each synchronizer output to the asynchronous pins
+set async_pin_names {RESETN SETN}
+if {[info exists ::env(SYNTH_ASYNC_PINS)]} {
+  set async_pin_names $::env(SYNTH_ASYNC_PINS)
+}
+proc leaf_loads {net} {
+  set loads {}
+  set pins [$net connected_pin_iterator]
+  while {[$pins has_next]} {
+    set pin [$pins next]
+    if {![$pin is_hierarchical] && [$pin is_load]} {
+      lappend loads $pin
+    }
+  }
+  $pins finish
+  return $loads
+}
+proc reset_tree_drivers {pin async_pin_names} {
+  set drivers {}
+  foreach load [leaf_loads [get_nets -of_objects $pin]] {
+    set cell [get_cells -of_objects $load]
+    set inputs [get_pins -of_objects $cell -filter "direction == input"]
+    set outputs [get_pins -of_objects $cell -filter "direction == output"]
+    if {[llength $inputs] != 1 || [llength $outputs] != 1} {
+      continue
+    }
+    set names {}
+    foreach reader [leaf_loads [get_nets -of_objects $outputs]] {
+      lappend names [get_property $reader lib_pin_name]
+    }
+    foreach name $async_pin_names {
+      if {$name in $names} {
+        lappend drivers $outputs
+        break
+      }
+    }
+    lappend drivers {*}[reset_tree_drivers $outputs $async_pin_names]
+  }
+  return [lsort -unique $drivers]
+}
+
+# The cell that drives a synchronized reset net gets no delay and no transition,
+# as the ideal clock gets none, because the net is unbuffered before placement.
+# The timer passes over set_ideal_network, so the delay and slew are assigned.
+# A synchronizer's output falls only through its clear pin, never at a clock
+# edge, because its data input is 1 or an earlier stage that the same clear
+# empties. Paths launched at its clock on which the reset net falls are false.
+set ideal [open $report_base.ideal_resets w]
+foreach cell [get_cells -quiet u_*reset_sync*] {
+  foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
+    set drivers [reset_tree_drivers $pin $async_pin_names]
+    if {[llength $drivers] == 0} {
+      continue
+    }
+    set_false_path -from $cell -fall_through $drivers
+    foreach driver $drivers {
+      set driver_cell [get_cells -of_objects $driver]
+      set input [get_pins -of_objects $driver_cell -filter "direction == input"]
+      set_assigned_delay -cell -from $input -to $driver 0
+      set_assigned_transition 0 $driver
+      puts $ideal "[get_full_name $driver] [get_property $driver_cell ref_name] [llength [leaf_loads [get_nets -of_objects $driver]]]"
+    }
+  }
+}
+close $ideal
+
+# The core soft reset is asserted through the clear pins of its synchronizer and
+# of the core registers, and the cleared outputs are sampled at the next edge.
+# The timer follows no path through a preset or clear arc unless told to.
+set sta_preset_clear_arcs_enabled 1
+
 # whole design
 report_worst_slack -max -digits 1 > $report_base.worst
 report_worst_slack -min -digits 1 >> $report_base.worst
@@ -35,6 +110,22 @@ if {[info exists ::env(SYNTH_STALL_PINS)]} {
 if {[llength $stall_pins] > 0} {
   report_checks -path_delay max -through [get_pins $stall_pins] -fields {fanout cap slew} -digits 1 \
     > $report_base.stall.txt
+}
+
+# core reset assertion, from the request register through the synchronizer's clear arc
+set reset_request [get_cells -quiet core_reset_request_n_q*]
+set reset_sync_outputs [get_pins -quiet -of_objects [get_cells -quiet u_core_reset_sync*] -filter "direction == output"]
+if {[llength $reset_request] > 0 && [llength $reset_sync_outputs] > 0} {
+  foreach {delay check} {max setup min hold} {
+    report_checks -path_delay $delay -from $reset_request -through $reset_sync_outputs -group_path_count 10 \
+      -endpoint_path_count 1 -format json > $report_base.reset.$check.json
+  }
+  report_checks -path_delay min_max -from $reset_request -through $reset_sync_outputs -fields {fanout cap slew} \
+    -digits 1 > $report_base.reset.txt
+} else {
+  set missing [open $report_base.reset.txt w]
+  puts $missing "no core reset request register or synchronizer"
+  close $missing
 }
 
 # clock gates, and latches that a wrapper left in its simulation view would add
