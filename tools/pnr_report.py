@@ -53,8 +53,8 @@ def summary(reports):
     return values, unrouted
 
 
-def worst_paths(reports, corner, check):
-    name = f"6_paths_{corner}_{check}.json"
+def worst_paths(reports, corner, check, kind="paths", suffix=""):
+    name = f"6_{kind}_{corner}_{check}{suffix}.json"
     try:
         found = [{"start": path["startpoint"], "end": path["endpoint"], "slack": float(path["slack"]) * 1e12}
                  for path in json.loads(read(os.path.join(reports, name)))["checks"]]
@@ -108,6 +108,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
     parser.add_argument("--top", required=True)
+    parser.add_argument("--no-equivalence", action="store_true",
+                        help="report the layout without the equivalence check, which then counts as not run")
     arguments = parser.parse_args()
 
     flow = os.path.join(arguments.build, "flow")
@@ -115,12 +117,19 @@ def main():
     logs = os.path.join(flow, "logs", "asap7", arguments.top, "base")
     lines = []
     failures = []
+    failing_paths = []
     try:
         values, unrouted = summary(reports)
         paths = {(corner, check): worst_paths(reports, corner, check) for corner in CORNERS for check in CHECKS}
+        data_pins = {(corner, check): worst_paths(reports, corner, check, suffix="_no_clear_arcs")
+                     for corner in CORNERS for check in CHECKS}
+        resets = {(corner, check): worst_paths(reports, corner, check, kind="reset_assertion")
+                  for corner in CORNERS for check in CHECKS}
+        reset_texts = {(corner, check): read(os.path.join(reports, f"6_reset_assertion_{corner}_{check}.txt"))
+                       for corner in CORNERS for check in CHECKS}
         violations = router_violations(reports, logs)
         synthesized = synthesized_cells(os.path.join(arguments.build, "synth", f"{arguments.top}.v"))
-        status, verdict = equivalence(arguments.build)
+        status, verdict = (None, "not run") if arguments.no_equivalence else equivalence(arguments.build)
         source = read(os.path.join(arguments.build, "synth", "source_version")).strip()
         start = int(read(os.path.join(flow, "start_seconds")))
         end = int(read(os.path.join(flow, "end_seconds")))
@@ -137,6 +146,19 @@ def main():
         if worst["slack"] < 0:
             failures.append(f"{check} slack {worst['slack']:.1f} ps at {corner}")
     lines.append("")
+    lines.append("worst slack with the preset and clear arcs off, and the change when they are on")
+    for (corner, check), found in data_pins.items():
+        before = found[0]["slack"]
+        lines.append(f"{corner:6} {check:5} {before:9.1f}  {paths[(corner, check)][0]['slack'] - before:+.1f}")
+    lines.append("")
+    lines.append("core reset assertion, from the request register through the clear arcs")
+    for (corner, check), found in resets.items():
+        worst = found[0]
+        lines.append(f"{corner:6} {check:5} {worst['slack']:9.1f}  {worst['start']} -> {worst['end']}")
+        if worst["slack"] < 0:
+            failures.append(f"core reset assertion {check} slack {worst['slack']:.1f} ps at {corner}")
+            failing_paths.append(reset_texts[(corner, check)])
+    lines.append("")
     lines.append(f"router violations {sum(violations.values())}"
                  + "".join(f", {name} {count}" for name, count in sorted(violations.items())))
     lines.append(f"nets routed {values['nets_routed']:.0f}, unrouted {values['nets_unrouted']:.0f}")
@@ -146,7 +168,7 @@ def main():
     lines.append(f"clock gates {values['clock_gates']:.0f}")
     lines.append(f"fill, decap and tap cells {values['physical_cells']:.0f}")
     lines.append(f"core {values['core_area']:.1f} um2, utilization {100 * values['utilization']:.1f}%")
-    lines.append(f"equivalence exit {status}: {verdict}")
+    lines.append("equivalence not run (--no-equivalence)" if status is None else f"equivalence exit {status}: {verdict}")
 
     if sum(violations.values()):
         failures.append(f"{sum(violations.values())} router violations")
@@ -155,10 +177,12 @@ def main():
     for key, name in (("macros", "macros"), ("clock_gates", "clock gates")):
         if values[key] != synthesized[key]:
             failures.append(f"{values[key]:.0f} {name} in the layout against {synthesized[key]} in the netlist")
-    if status != 0:
+    if status is None:
+        failures.append("equivalence not checked")
+    elif status != 0:
         failures.append(f"equivalence exit {status}")
 
-    report = "\n".join(lines + [""] + [f"FAIL {failure}" for failure in failures]) + "\n"
+    report = "\n".join(lines + [""] + failing_paths + [f"FAIL {failure}" for failure in failures]) + "\n"
     with open(os.path.join(arguments.build, "report.txt"), "w", encoding="utf-8") as handle:
         handle.write(report)
     print(report, end="")
