@@ -15,6 +15,59 @@ foreach corner $::env(CORNERS) {
 set ::sta_recovery_removal_checks_enabled 1
 set ::sta_preset_clear_arcs_enabled 1
 
+# synchronized reset trees, from each synchronizer output to the asynchronous pins
+set async_pin_names {RESETN SETN}
+proc leaf_loads {net} {
+  set loads {}
+  set pins [$net connected_pin_iterator]
+  while {[$pins has_next]} {
+    set pin [$pins next]
+    if {![$pin is_hierarchical] && [$pin is_load]} {
+      lappend loads $pin
+    }
+  }
+  $pins finish
+  return $loads
+}
+proc reset_tree_drivers {pin async_pin_names} {
+  set drivers {}
+  foreach load [leaf_loads [get_nets -of_objects $pin]] {
+    set cell [get_cells -of_objects $load]
+    set inputs [get_pins -of_objects $cell -filter "direction == input"]
+    set outputs [get_pins -of_objects $cell -filter "direction == output"]
+    if {[llength $inputs] != 1 || [llength $outputs] != 1} {
+      continue
+    }
+    set names {}
+    foreach reader [leaf_loads [get_nets -of_objects $outputs]] {
+      lappend names [get_property $reader lib_pin_name]
+    }
+    foreach name $async_pin_names {
+      if {$name in $names} {
+        lappend drivers $outputs
+        break
+      }
+    }
+    lappend drivers {*}[reset_tree_drivers $outputs $async_pin_names]
+  }
+  return [lsort -unique $drivers]
+}
+
+# A synchronizer's output falls only through its clear pin, never at a clock
+# edge, because its data input is 1 or an earlier stage that the same clear
+# empties. Paths launched at its clock on which the reset net falls are false.
+set reset_trees [open $report_dir/6_reset_trees.txt w]
+foreach cell [get_cells -quiet u_*reset_sync*] {
+  foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
+    set drivers [reset_tree_drivers $pin $async_pin_names]
+    if {[llength $drivers] > 0} {
+      set_false_path -from $cell -fall_through $drivers
+      puts $reset_trees "[get_full_name $cell] [llength $drivers]"
+    }
+  }
+}
+close $reset_trees
+
 # worst paths per corner
 foreach corner $::env(CORNERS) {
   foreach {delay check} {max setup min hold} {
