@@ -31,6 +31,7 @@ GATE = re.compile(r"^(period ([0-9.]+)|cell (\S+) (\S+))$")
 GROUP = re.compile(r"^(\S+)\s+(-?[0-9.]+|Slack)$")
 STALL = re.compile(r"^\s*(Startpoint: (\S+)|Endpoint: (\S+)|(-?[0-9.]+)\s+slack \((MET|VIOLATED)\))$", re.MULTILINE)
 IDEAL_RESET = re.compile(r"^(\S+) (\S+) (\d+)$")
+RESET_PATH = re.compile(r"^Path Type: (max|min)$.*?^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)$", re.MULTILINE | re.DOTALL)
 WRAPPER_CELL = re.compile(r"^\s*(ICG\w+) u_icg \(", re.MULTILINE)
 
 
@@ -134,6 +135,11 @@ def collect_corner(build, corner):
         reset = {"text": read(build, base + ".reset.txt")}
         for kind in ("setup", "hold"):
             reset[kind] = paths(build, f"{base}.reset.{kind}.json")
+        # the json slacks carry four digits, so the worst of each kind is taken from the path report
+        reset_worst = {delay: float(slack) for delay, slack, _ in RESET_PATH.findall(reset["text"])}
+        if set(reset_worst) != {"max", "min"}:
+            raise ReportError(f"no setup or hold path in {base}.reset.txt")
+        reset["worst"] = {"setup": reset_worst["max"], "hold": reset_worst["min"]}
     groups = []
     for match in parse(build, base + ".groups", GROUP, skip="---"):
         if match.group(2) == "Slack":
@@ -203,7 +209,7 @@ def reset_line(corner, data):
     parts = []
     for kind in ("setup", "hold"):
         path = min(data["reset"][kind], key=lambda found: found["slack"])
-        parts.append(f"{kind} {path['slack']:.1f} ps ({path['start']} -> {path['end']})")
+        parts.append(f"{kind} {data['reset']['worst'][kind]:.1f} ps ({path['start']} -> {path['end']})")
     return f"core reset assertion at {corner} ({OPENSTA}): " + ", ".join(parts)
 
 
@@ -311,7 +317,7 @@ def main():
         failed.append("gatesyn report_checks setup")
     for corner in CORNERS if CORE_RESET else ():
         for kind in ("setup", "hold"):
-            if min(path["slack"] for path in corners[corner]["reset"][kind]) < 0:
+            if min([path["slack"] for path in corners[corner]["reset"][kind]] + [corners[corner]["reset"]["worst"][kind]]) < 0:
                 failed.append(f"{corner} core reset assertion {kind}")
     if synthesis["clock_gate_cell"] == "missing":
         failed.append("clock gate cell")
