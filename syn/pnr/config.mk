@@ -35,5 +35,10 @@ export PRE_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(PNR_CONFIG_DIR)/data_pins_only.tcl
 export PRE_RESIZE_TCL = $(PNR_CONFIG_DIR)/data_pins_only.tcl
 
+# The preset and clear arcs are timed from the clock tree on, once the reset
+# trees are buffered, so that the repairs there size the core reset assertion.
+export PRE_CTS_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
+
 # slack per corner, wiring and area for the report
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/corner_report.tcl
