@@ -88,6 +88,22 @@ foreach cell [get_cells -quiet u_*reset_sync*] {
 }
 close $ideal
 
+# The release of a preset or clear leaves the register output unchanged, yet the
+# library gives that arc under a condition on the other asynchronous pin, which
+# the timer does not prune. Paths that pass an asynchronous pin rising and go on
+# through its register are therefore false. Recovery and removal checks end at
+# the pin, so this exception leaves them as they are.
+set async_pins [all_registers -async_pins]
+foreach pin $async_pins {
+  if {[get_property $pin lib_pin_name] ni $async_pin_names} {
+    error "asynchronous pin [get_full_name $pin] is not active low"
+  }
+}
+if {[llength $async_pins] > 0} {
+  set async_outputs [get_pins -of_objects [get_cells -of_objects $async_pins] -filter "direction == output"]
+  set_false_path -rise_through $async_pins -through $async_outputs
+}
+
 # The core soft reset is asserted through the clear pins of its synchronizer and
 # of the core registers, and the cleared outputs are sampled at the next edge.
 # The timer follows no path through a preset or clear arc unless told to.
