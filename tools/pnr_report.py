@@ -8,6 +8,8 @@ import sys
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+UNITS = ("u_core/u_fetch", "u_core/u_scalar", "u_core/u_vector", "u_core/u_window", "u_core/u_pixel",
+         "u_host", "u_stream_in", "u_stream_out", "u_dmem", "u_dma")
 SUMMARY_KEYS = ("nets_routed", "nets_unrouted", "cells", "cell_area", "macros", "macro_area", "physical_cells",
                 "clock_gates", "core_area", "utilization")
 
@@ -16,6 +18,10 @@ DRC_HEADER = re.compile(r"^violation type: (.+)$")
 DRC_DETAIL = re.compile(r"^(srcs:|congestion information:|bbox = |comment:)")
 ROUTER_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 SYNTH_CELL = re.compile(r"^\s*(fakeram\w+|fakeregfile\w+|ICG\w+) \S+\s+\($", re.MULTILINE)
+FAILING_ENDPOINT = re.compile(r"^(\S+) (-[0-9.]+)$")
+TREE_PINS = re.compile(r"^pins (\d+)$")
+TREE_DEPTH = re.compile(r"^depth (\d+) (\d+)$")
+TREE_INSERTION = re.compile(r"^insertion (\w+) (\d+) (-?[0-9.]+) (-?[0-9.]+)$")
 VERDICT = re.compile(r"\[eqcheck\] Verdict: (.*)$")
 
 
@@ -63,6 +69,49 @@ def worst_paths(reports, corner, check, kind="paths", suffix=""):
     if not found:
         raise ReportError(f"no path in {name}")
     return sorted(found, key=lambda path: path["slack"])
+
+
+def failing_endpoints(reports, corner, check):
+    name = f"6_reset_assertion_{corner}_{check}_failing.txt"
+    found = []
+    for line in read(os.path.join(reports, name)).splitlines():
+        match = FAILING_ENDPOINT.match(line.strip())
+        if not match:
+            raise ReportError(f"cannot parse '{line}' in {name}")
+        found.append((match.group(1), float(match.group(2))))
+    return found
+
+
+def unit_and_block(endpoint):
+    parts = endpoint.split("/")
+    for depth in (2, 1):
+        unit = "/".join(parts[:depth])
+        if len(parts) > depth and unit in UNITS:
+            block = re.split(r"[.$\[]", parts[depth])[0] if len(parts) > depth + 1 else "ports"
+            return unit, block
+    return ("top level", re.split(r"[.$\[]", parts[0])[0]) if len(parts) > 1 else ("output ports", endpoint)
+
+
+def core_reset_tree(reports):
+    name = "6_core_reset_tree.txt"
+    tree = {"insertion": {}}
+    for line in read(os.path.join(reports, name)).splitlines():
+        text = line.strip()
+        pins, depth, insertion = TREE_PINS.match(text), TREE_DEPTH.match(text), TREE_INSERTION.match(text)
+        if pins:
+            tree["pins"] = int(pins.group(1))
+        elif depth:
+            tree["depth"] = (int(depth.group(1)), int(depth.group(2)))
+        elif insertion:
+            corner, count, low, high = insertion.groups()
+            tree["insertion"][corner] = (int(count), float(low), float(high))
+        else:
+            raise ReportError(f"cannot parse '{line}' in {name}")
+    missing = [key for key in ("pins", "depth") if key not in tree] + \
+        [corner for corner in CORNERS if corner not in tree["insertion"]]
+    if missing:
+        raise ReportError(f"no {', '.join(missing)} in {name}")
+    return tree
 
 
 def router_violations(reports, logs):
@@ -127,12 +176,19 @@ def main():
                   for corner in CORNERS for check in CHECKS}
         reset_texts = {(corner, check): read(os.path.join(reports, f"6_reset_assertion_{corner}_{check}.txt"))
                        for corner in CORNERS for check in CHECKS}
+        failing = {(corner, check): failing_endpoints(reports, corner, check)
+                   for corner in CORNERS for check in CHECKS}
+        tree = core_reset_tree(reports)
         violations = router_violations(reports, logs)
         synthesized = synthesized_cells(os.path.join(arguments.build, "synth", f"{arguments.top}.v"))
         status, verdict = (None, "not run") if arguments.no_equivalence else equivalence(arguments.build)
         source = read(os.path.join(arguments.build, "synth", "source_version")).strip()
         start = int(read(os.path.join(flow, "start_seconds")))
         end = int(read(os.path.join(flow, "end_seconds")))
+        for key, found in failing.items():
+            if bool(found) != (resets[key][0]["slack"] < 0):
+                raise ReportError(f"the worst core reset assertion slack at {key[0]} {key[1]} is "
+                                  f"{resets[key][0]['slack']:.1f} ps, and {len(found)} endpoints are listed as failing")
     except (ReportError, ValueError) as error:
         print(f"pnr report: {error}", file=sys.stderr)
         return 2
@@ -159,6 +215,30 @@ def main():
             failures.append(f"core reset assertion {check} slack {worst['slack']:.1f} ps at {corner}")
             failing_paths.append(reset_texts[(corner, check)])
     lines.append("")
+    lines.append(f"core reset tree: {tree['pins']} asynchronous pins, {tree['depth'][0]} to {tree['depth'][1]} "
+                 f"buffer and inverter levels below the synchronizer")
+    for corner in CORNERS:
+        count, low, high = tree["insertion"][corner]
+        lines.append(f"  {corner} assertion delay from the synchronizer output {low:.1f} to {high:.1f} ps "
+                     f"over {count} pins on an assertion path")
+    failing_lines = []
+    for (corner, check), found in failing.items():
+        if not found:
+            continue
+        groups = {}
+        for endpoint, slack in found:
+            groups.setdefault(unit_and_block(endpoint), []).append((slack, endpoint))
+        lines.append(f"core reset assertion endpoints failing {check} at {corner}: {len(found)}")
+        for (unit, block), members in sorted(groups.items(), key=lambda item: min(item[1])):
+            lines.append(f"  {unit:16} {block:24} {len(members):6} worst {min(members)[0]:.1f}")
+        failing_lines.append(f"core reset assertion endpoints failing {check} at {corner}, by unit")
+        for unit in sorted({unit for unit, _ in groups}):
+            failing_lines.append(f"  {unit}")
+            members = sorted(member for (owner, _), found_members in groups.items() if owner == unit
+                             for member in found_members)
+            failing_lines.extend(f"    {slack:9.1f}  {endpoint}" for slack, endpoint in members)
+        failing_lines.append("")
+    lines.append("")
     lines.append(f"router violations {sum(violations.values())}"
                  + "".join(f", {name} {count}" for name, count in sorted(violations.items())))
     lines.append(f"nets routed {values['nets_routed']:.0f}, unrouted {values['nets_unrouted']:.0f}")
@@ -182,7 +262,8 @@ def main():
     elif status != 0:
         failures.append(f"equivalence exit {status}")
 
-    report = "\n".join(lines + [""] + failing_paths + [f"FAIL {failure}" for failure in failures]) + "\n"
+    report = "\n".join(lines + [""] + failing_paths + failing_lines
+                       + [f"FAIL {failure}" for failure in failures]) + "\n"
     with open(os.path.join(arguments.build, "report.txt"), "w", encoding="utf-8") as handle:
         handle.write(report)
     print(report, end="")
