@@ -27,7 +27,13 @@ foreach corner $::env(CORNERS) {
 
 # core reset assertion, from the request register through the synchronizer's clear arc
 set reset_request [get_cells -quiet core_reset_request_n_q*]
-set reset_sync_outputs [get_pins -quiet -of_objects [get_cells -quiet u_core_reset_sync*] -filter "direction == output"]
+set register_outputs [lmap pin [all_registers -output_pins] {get_full_name $pin}]
+set reset_sync_outputs {}
+foreach pin [get_pins -quiet -of_objects [get_cells -quiet u_core_reset_sync*] -filter "direction == output"] {
+  if {[get_full_name $pin] in $register_outputs} {
+    lappend reset_sync_outputs $pin
+  }
+}
 if {[llength $reset_request] == 0 || [llength $reset_sync_outputs] == 0} {
   error "no core reset request register or synchronizer in the layout"
 }
