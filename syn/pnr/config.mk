@@ -40,5 +40,9 @@ export PRE_RESIZE_TCL = $(PNR_CONFIG_DIR)/data_pins_only.tcl
 export PRE_CTS_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
 
+# Hold is repaired with 30 ps to spare, because extraction after detailed
+# routing put paths from macro outputs up to 24 ps below the global route estimate.
+export HOLD_SLACK_MARGIN = 30
+
 # slack per corner, wiring and area for the report
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/corner_report.tcl
