@@ -62,25 +62,43 @@ module fbd_lsu
       scalar_decode_e.mem, scalar_decode_e.mem_update};
 
   // address generation
+  //
+  // The wrapped values and the region compares add ra to offsets prepared from the immediate and the
+  // region registers, so that every result is one add after the register read. The sums are equal
+  // modulo 2^32 to the stepped address minus or plus the size, limit or base.
   logic [SREG_BITS-1:0] offset_e;
   logic [SREG_BITS-1:0] sum_e;
   logic [SREG_BITS-1:0] address_e;
   logic [SREG_BITS-1:0] mod_limit;
+  logic [SREG_BITS-1:0] down_offset_e;
+  logic [SREG_BITS-1:0] up_offset_e;
+  logic [SREG_BITS-1:0] limit_offset_e;
+  logic [SREG_BITS-1:0] base_offset_e;
   logic [SREG_BITS-1:0] wrap_down_e;
   logic [SREG_BITS-1:0] wrap_up_e;
+  logic [SREG_BITS-1:0] limit_difference_e;
+  logic [SREG_BITS-1:0] base_difference_e;
   logic                 above_region_e;
   logic                 below_region_e;
 
   assign offset_e = {{(SREG_BITS - 16) {imm_e[15]}}, imm_e};
-  assign sum_e = ra_value_e + offset_e;
+  assign sum_e = SREG_BITS'(prefix_add(ra_value_e, offset_e, 1'b0));
   assign address_e = scalar_decode_e.mem_offset ? sum_e : ra_value_e;
 
   // modulo wrap, compared signed so that a step below a region based at zero wraps up
   assign mod_limit = mod_base + mod_size;
-  assign wrap_down_e = sum_e - mod_size;
-  assign wrap_up_e = sum_e + mod_size;
-  assign above_region_e = $signed(sum_e) >= $signed(mod_limit);
-  assign below_region_e = $signed(sum_e) < $signed(mod_base);
+  assign down_offset_e = SREG_BITS'(prefix_add(offset_e, ~mod_size, 1'b1));
+  assign up_offset_e = SREG_BITS'(prefix_add(offset_e, mod_size, 1'b0));
+  assign limit_offset_e = SREG_BITS'(prefix_add(offset_e, ~mod_limit, 1'b1));
+  assign base_offset_e = SREG_BITS'(prefix_add(offset_e, ~mod_base, 1'b1));
+  assign wrap_down_e = SREG_BITS'(prefix_add(ra_value_e, down_offset_e, 1'b0));
+  assign wrap_up_e = SREG_BITS'(prefix_add(ra_value_e, up_offset_e, 1'b0));
+  assign limit_difference_e = SREG_BITS'(prefix_add(ra_value_e, limit_offset_e, 1'b0));
+  assign base_difference_e = SREG_BITS'(prefix_add(ra_value_e, base_offset_e, 1'b0));
+  assign above_region_e = !less_signed(sum_e[SREG_BITS-1], mod_limit[SREG_BITS-1],
+                                       limit_difference_e[SREG_BITS-1]);
+  assign below_region_e = less_signed(sum_e[SREG_BITS-1], mod_base[SREG_BITS-1],
+                                      base_difference_e[SREG_BITS-1]);
 
   always_comb begin
     if (!scalar_decode_e.mem_modulo) update_value_e = sum_e;

@@ -27,24 +27,61 @@ module fbd_scalar_alu
   end
 
   assign shift_e = operand_e[4:0];
-  assign less_signed_e = $signed(ra_value_e) < $signed(operand_e);
-  assign less_unsigned_e = ra_value_e < operand_e;
+
+  // one adder for add, subtract and the compares
+  logic                 subtract_e;
+  logic [SREG_BITS:0] adder_e;
+
+  assign subtract_e = operation_e == ALU_SUB || operation_e == ALU_SLT || operation_e == ALU_SLTU
+      || operation_e == ALU_MIN || operation_e == ALU_MAX;
+  assign adder_e = prefix_add(ra_value_e, subtract_e ? ~operand_e : operand_e, subtract_e);
+  assign less_signed_e = less_signed(ra_value_e[SREG_BITS-1], operand_e[SREG_BITS-1],
+                                     adder_e[SREG_BITS-1]);
+  assign less_unsigned_e = !adder_e[SREG_BITS];
+
+  // one right shifter serves all three shifts, a left shift runs on the reversed operand
+  logic                 shift_left_e;
+  logic                 shift_fill_e;
+  logic [SREG_BITS-1:0] shift_in_e;
+  logic [SREG_BITS-1:0] shift_out_e;
+  logic [SREG_BITS-1:0] shifted_e;
+
+  assign shift_left_e = operation_e == ALU_SLL;
+  assign shift_fill_e = operation_e == ALU_SRA && ra_value_e[SREG_BITS-1];
+
+  always_comb begin
+    for (int index = 0; index < SREG_BITS; index++) begin
+      shift_in_e[index] = shift_left_e ? ra_value_e[SREG_BITS-1-index] : ra_value_e[index];
+    end
+  end
+
+  assign shift_out_e = SREG_BITS'($signed({shift_fill_e, shift_in_e}) >>> shift_e);
+
+  always_comb begin
+    for (int index = 0; index < SREG_BITS; index++) begin
+      shifted_e[index] = shift_left_e ? shift_out_e[SREG_BITS-1-index] : shift_out_e[index];
+    end
+  end
+
+  // min and max
+  logic                 keep_ra_e;
+  logic [SREG_BITS-1:0] bound_e;
+
+  assign keep_ra_e = less_signed_e != (operation_e == ALU_MAX);
+  assign bound_e   = keep_ra_e ? ra_value_e : operand_e;
 
   always_comb begin
     unique case (operation_e)
-      ALU_SUB:  alu_result_e = ra_value_e - operand_e;
+      ALU_SUB:  alu_result_e = adder_e[SREG_BITS-1:0];
       ALU_AND:  alu_result_e = ra_value_e & operand_e;
       ALU_OR:   alu_result_e = ra_value_e | operand_e;
       ALU_XOR:  alu_result_e = ra_value_e ^ operand_e;
-      ALU_SLL:  alu_result_e = ra_value_e << shift_e;
-      ALU_SRL:  alu_result_e = ra_value_e >> shift_e;
-      ALU_SRA:  alu_result_e = SREG_BITS'($signed(ra_value_e) >>> shift_e);
+      ALU_SLL, ALU_SRL, ALU_SRA: alu_result_e = shifted_e;
       ALU_SLT:  alu_result_e = SREG_BITS'(less_signed_e);
       ALU_SLTU: alu_result_e = SREG_BITS'(less_unsigned_e);
-      ALU_MIN:  alu_result_e = less_signed_e ? ra_value_e : operand_e;
-      ALU_MAX:  alu_result_e = less_signed_e ? operand_e : ra_value_e;
+      ALU_MIN, ALU_MAX: alu_result_e = bound_e;
       ALU_PASS: alu_result_e = operand_e;
-      default:  alu_result_e = ra_value_e + operand_e;
+      default:  alu_result_e = adder_e[SREG_BITS-1:0];
     endcase
   end
 
@@ -53,9 +90,13 @@ module fbd_scalar_alu
   logic branch_less_e;
   logic branch_less_unsigned_e;
 
+  logic [SREG_BITS:0] branch_difference_e;
+
+  assign branch_difference_e = prefix_add(ra_value_e, ~rb_value_e, 1'b1);
   assign branch_equal_e = ra_value_e == rb_value_e;
-  assign branch_less_e = $signed(ra_value_e) < $signed(rb_value_e);
-  assign branch_less_unsigned_e = ra_value_e < rb_value_e;
+  assign branch_less_e = less_signed(ra_value_e[SREG_BITS-1], rb_value_e[SREG_BITS-1],
+                                     branch_difference_e[SREG_BITS-1]);
+  assign branch_less_unsigned_e = !branch_difference_e[SREG_BITS];
 
   always_comb begin
     unique case (condition_e)
