@@ -398,8 +398,12 @@ module fbd_scalar
       || (scalar_decode_e.wff && !stream_in_scalar_wff_ready));
 
   // control registers
+  //
+  // The csrw write and the redirect below are qualified by issue_e rather than scalar_go_e, to keep
+  // the address checks off these paths. This is exact, because csrw, branches and loops never raise
+  // a scalar fault.
   assign scalar_host_csr_raddr = {bundle_e.scalar.imm[9:0], 2'b00};
-  assign scalar_host_csr_write = scalar_go_e && scalar_decode_e.csrw;
+  assign scalar_host_csr_write = issue_e && scalar_decode_e.csrw;
   assign scalar_host_csr_waddr = {bundle_e.scalar.imm[9:0], 2'b00};
   assign scalar_host_csr_wdata = ra_value_e;
 
@@ -414,7 +418,7 @@ module fbd_scalar
   assign scalar_fetch_loop_push_e = loop_push_e;
   assign scalar_fetch_loop_end_e = bundle_e.scalar.target;
   assign scalar_fetch_loop_count_e = loop_count_e;
-  assign scalar_fetch_redirect_e = scalar_go_e
+  assign scalar_fetch_redirect_e = issue_e
       && ((scalar_decode_e.branch && branch_taken_e) || (scalar_decode_e.loop && loop_count_zero_e));
   assign scalar_fetch_target_e = scalar_decode_e.loop ? bundle_e.scalar.target + PC_BITS'(1) :
       bundle_e.scalar.target;
