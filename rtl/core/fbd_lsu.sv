@@ -95,10 +95,12 @@ module fbd_lsu
   assign wrap_up_e = SREG_BITS'(prefix_add(ra_value_e, up_offset_e, 1'b0));
   assign limit_difference_e = SREG_BITS'(prefix_add(ra_value_e, limit_offset_e, 1'b0));
   assign base_difference_e = SREG_BITS'(prefix_add(ra_value_e, base_offset_e, 1'b0));
-  assign above_region_e = !less_signed(sum_e[SREG_BITS-1], mod_limit[SREG_BITS-1],
-                                       limit_difference_e[SREG_BITS-1]);
-  assign below_region_e = less_signed(sum_e[SREG_BITS-1], mod_base[SREG_BITS-1],
-                                      base_difference_e[SREG_BITS-1]);
+  assign above_region_e = !less_signed(
+      sum_e[SREG_BITS-1], mod_limit[SREG_BITS-1], limit_difference_e[SREG_BITS-1]
+  );
+  assign below_region_e = less_signed(
+      sum_e[SREG_BITS-1], mod_base[SREG_BITS-1], base_difference_e[SREG_BITS-1]
+  );
 
   always_comb begin
     if (!scalar_decode_e.mem_modulo) update_value_e = sum_e;

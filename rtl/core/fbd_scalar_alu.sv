@@ -29,14 +29,15 @@ module fbd_scalar_alu
   assign shift_e = operand_e[4:0];
 
   // one adder for add, subtract and the compares
-  logic                 subtract_e;
+  logic               subtract_e;
   logic [SREG_BITS:0] adder_e;
 
   assign subtract_e = operation_e == ALU_SUB || operation_e == ALU_SLT || operation_e == ALU_SLTU
       || operation_e == ALU_MIN || operation_e == ALU_MAX;
   assign adder_e = prefix_add(ra_value_e, subtract_e ? ~operand_e : operand_e, subtract_e);
-  assign less_signed_e = less_signed(ra_value_e[SREG_BITS-1], operand_e[SREG_BITS-1],
-                                     adder_e[SREG_BITS-1]);
+  assign less_signed_e = less_signed(
+      ra_value_e[SREG_BITS-1], operand_e[SREG_BITS-1], adder_e[SREG_BITS-1]
+  );
   assign less_unsigned_e = !adder_e[SREG_BITS];
 
   // one right shifter serves all three shifts, a left shift runs on the reversed operand
@@ -76,10 +77,13 @@ module fbd_scalar_alu
       ALU_AND:  alu_result_e = ra_value_e & operand_e;
       ALU_OR:   alu_result_e = ra_value_e | operand_e;
       ALU_XOR:  alu_result_e = ra_value_e ^ operand_e;
-      ALU_SLL, ALU_SRL, ALU_SRA: alu_result_e = shifted_e;
+      ALU_SLL:  alu_result_e = shifted_e;
+      ALU_SRL:  alu_result_e = shifted_e;
+      ALU_SRA:  alu_result_e = shifted_e;
       ALU_SLT:  alu_result_e = SREG_BITS'(less_signed_e);
       ALU_SLTU: alu_result_e = SREG_BITS'(less_unsigned_e);
-      ALU_MIN, ALU_MAX: alu_result_e = bound_e;
+      ALU_MIN:  alu_result_e = bound_e;
+      ALU_MAX:  alu_result_e = bound_e;
       ALU_PASS: alu_result_e = operand_e;
       default:  alu_result_e = adder_e[SREG_BITS-1:0];
     endcase
@@ -89,13 +93,13 @@ module fbd_scalar_alu
   logic branch_equal_e;
   logic branch_less_e;
   logic branch_less_unsigned_e;
-
   logic [SREG_BITS:0] branch_difference_e;
 
   assign branch_difference_e = prefix_add(ra_value_e, ~rb_value_e, 1'b1);
   assign branch_equal_e = ra_value_e == rb_value_e;
-  assign branch_less_e = less_signed(ra_value_e[SREG_BITS-1], rb_value_e[SREG_BITS-1],
-                                     branch_difference_e[SREG_BITS-1]);
+  assign branch_less_e = less_signed(
+      ra_value_e[SREG_BITS-1], rb_value_e[SREG_BITS-1], branch_difference_e[SREG_BITS-1]
+  );
   assign branch_less_unsigned_e = !branch_difference_e[SREG_BITS];
 
   always_comb begin

@@ -82,9 +82,8 @@ package fbd_scalar_pkg;
 
   // Adds and compares on the issue path use this parallel-prefix adder, because synthesis builds the
   // + operator as a ripple of full adders, which is too slow after the register read.
-  function automatic logic [SREG_BITS:0] prefix_add(input logic [SREG_BITS-1:0] left,
-                                                    input logic [SREG_BITS-1:0] right,
-                                                    input logic carry_in);
+  function automatic logic [SREG_BITS:0] prefix_add(
+      input logic [SREG_BITS-1:0] left, input logic [SREG_BITS-1:0] right, input logic carry_in);
     logic [SREG_BITS-1:0] propagate;
     logic [SREG_BITS-1:0] group_propagate;
     logic [SREG_BITS-1:0] group_generate;
