@@ -43,7 +43,6 @@ module fbd_loop_stack
   logic                          at_end;
   logic                          inner_pop;
   logic        [  DepthBits-1:0] step_depth;
-  logic        [  LevelBits-1:0] step_level;
   logic        [LOOP_LEVELS-1:0] contains_target;
   logic        [  DepthBits-1:0] redirect_depth;
   logic                          overflow;
@@ -79,7 +78,6 @@ module fbd_loop_stack
 
   // stack after this cycle's fetch step
   assign step_depth = inner_pop ? depth_q - 1'b1 : depth_q;
-  assign step_level = LevelBits'(step_depth - 1'b1);
 
   // branch pops, innermost outward until a body holds the target
   always_comb begin
@@ -96,11 +94,22 @@ module fbd_loop_stack
   end
 
   // push checks against the stack after the fetch step
-  assign enclosing_end = entry_view[step_level].end_pc;
+  //
+  // The enclosing end is compared for both outcomes of the end check, which then only selects, to keep
+  // the check off the push enable.
+  logic [LevelBits-1:0] pop_level;
+  logic [  PC_BITS-1:0] pop_enclosing_end;
+  logic                 keep_nest;
+  logic                 pop_nest;
+
+  assign pop_level = LevelBits'(depth_q - 2'd2);
+  assign enclosing_end = entry_view[inner_level].end_pc;
+  assign pop_enclosing_end = entry_view[pop_level].end_pc;
+  assign keep_nest = depth_q != '0 && push_end >= enclosing_end;
+  assign pop_nest = depth_q > DepthBits'(1) && push_end >= pop_enclosing_end;
   assign body_span = {1'b0, push_end} - push_start;
   assign overflow = step_depth == DepthBits'(LOOP_LEVELS);
-  assign nest = ({1'b0, push_end} < push_start) ||
-      ((step_depth != '0) && (push_end >= enclosing_end));
+  assign nest = ({1'b0, push_end} < push_start) || (inner_pop ? pop_nest : keep_nest);
   assign push_fault = push_request && (overflow || nest);
   assign push_cause = overflow ? CAUSE_LOOP_OVERFLOW : CAUSE_LOOP_NEST;
 
