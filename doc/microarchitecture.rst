@@ -193,7 +193,16 @@ An out-of-range bundle is decoded like any other, and the range fault then clear
 Register reads and immediates take the fetched bits, which keeps the fault off the register write-back path,
 and nothing read for a cleared bundle is kept. The register file selects its write data by port B, because the
 enable of port A depends on the address checks and settles late in E. The two ports never name one register
-in the same cycle, because the write scoreboard faults that case.
+in the same cycle, because the write scoreboard faults that case. The ``csrw`` write and the fetch redirect are
+qualified by the issue alone and not by the scalar slot's faults, which keeps the address checks off both paths.
+This is exact, because ``csrw``, branches and loops never raise a scalar fault.
+
+Every add and compare between the register read and a write in E is a parallel-prefix adder, because a ripple
+of full adders does not fit the cycle after the read. The ALU shares one adder between add, subtract,
+set-less-than, min and max, and the branch compare has its own. The load-store port forms the stepped address,
+both modulo wraps and both region compares as one add each of ``ra`` to an offset that is prepared from the
+immediate and the region registers while the register is read. The three shifts share one right shifter, and a
+left shift runs on the bit-reversed operand.
 
 .. list-table::
    :header-rows: 1
