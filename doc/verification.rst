@@ -148,6 +148,12 @@ The status column says what the current test suite does.
        offered in the cycle after
      - top-level tests
      - ``core_reset_input_beat``
+   * - ``LINE_CYCLES`` across a run that ends by ``halt``, a host halt, a program error or a core soft reset
+       while a line is counted, and the first ``wfl`` of the next run
+     - top-level tests, model self-test, host unit
+     - ``line_cycles_after_halt``, ``line_cycles_after_host_halt``, ``line_cycles_after_error``,
+       ``line_cycles_after_core_reset`` (also at 16 lanes), model self-test ``line_count_across_runs``, host
+       testbench
    * - every control register read and written, unmapped access, instruction memory access while running
      - host unit, top-level tests
      - host testbench, ``register_access``, ``imem_window``
