@@ -13,18 +13,17 @@ Features not in this release
    * - Item
      - Effect in this release
    * - Equivalence of the routed netlist (``make pnr``)
-     - Not passed after two attempts. The layout of the whole block at the smallest build meets its criteria
-       (every net routed, no router violation, no negative slack at WC or BC at 2.778 ns, see the README). The
-       equivalence checker then found a difference at ``s_axis_tready`` four cycles from its start state (exit 1),
-       with 619 registers of the two designs left unpaired and a hint that the system reset synchronizer's last
-       stage has no partner of its own, because its kept data copy holds the same function. Whether the
-       difference comes from that pairing or from the design is not decided. The synthesized netlist of the same
-       run, before layout, also differs from the reference (at ``s_axil_rresp[1]``, 18 cycles in, with 616
-       registers unpaired and a hint on the core reset request register), which points at the pairing of
-       synthesis and reference rather than at the layout. The full-size synthesized netlist
-       passes the reference line program in simulation (``make netlist-sim``), which is not a proof. The first
-       attempt was refused (exit 2) while the core reset request still returned to the synchronizer's clear
-       through a gate.
+     - Not passed. The layout of the whole block at the smallest build meets its criteria (every net routed, no
+       router violation, no negative slack at WC or BC at 2.778 ns with the core reset assertion timed, see the
+       README). The equivalence checker then ends undecided (exit 2) after about 16 minutes on a control hazard:
+       the system reset synchronizer's last stage has no partner of its own in the reference, where that stage
+       and its kept data copy hold the same function. The checker's option that drops this rule would leave
+       pulses on control nets unchecked, so it is not used. An earlier run on commit ``f91f0c0`` ended
+       ``NOT-EQUIVALENT`` at ``s_axis_tready`` with 619 registers left unpaired and a hint on the same stage, and
+       the synthesized netlist before layout also differed, which points at the pairing of synthesis and
+       reference rather than at the layout. Whether the difference comes from that pairing or from the design
+       is not decided. The full-size synthesized netlist of commit ``f91f0c0`` passes the reference line program
+       in simulation (``make netlist-sim``), which is not a proof.
    * - Lens distortion warp engine with bounded-latency fetch
      - Not built. It is the third block of the requirements, after the temporal denoiser, and this release holds
        no specification, RTL or test of it.
@@ -54,9 +53,17 @@ Targets
        ``LINE_CYCLES`` counts them up to the next ``wfl``, as the reference manual specifies. The test times
        that line from the trace instead.
    * - Timing at 2.778 ns at both corners
-     - Met before placement. ``make synth`` on commit ``f91f0c0`` gives a worst setup slack of +427.8 ps and a worst
-       hold slack of +70.9 ps at the slow corner, and +1,369.9 ps setup and +10.1 ps hold at the fast corner, on
-       ideal clocks with wires estimated by fan-out. No routed figure exists (see Layout and equivalence).
+     - Missed at full size by synthesis' own path timer after two rounds of RTL changes: ``make synth`` gives a
+       worst setup slack of -14.4 ps over 32 endpoints at the slow corner (ideal clocks, a lumped wire load per
+       sink scaled by the netlist's area, no wire delay, before any buffering). The failing paths run from the
+       chroma upsampler's shift register (``u_core/u_pixel/u_chroma_up.shift_q``) through its rounding constant
+       and a ripple of full adders into the vector register file. The first round closed the 624 failing
+       endpoints of the data memory (arbiter slots to the bank macros) and those of the gamma multiply, the
+       vector accumulate and the scalar write-back. The second closed those that then failed in the core's CSR
+       writes into the host registers, the scalar adders and the loop stack. OpenSTA on the same netlist (ideal clocks and reset nets, pin loads only, preset and clear arcs
+       on) gives +352.2 ps setup and +67.7 ps hold at the slow corner and +1,450.2 ps and +10.3 ps at the fast
+       corner, and the layout of the smallest build meets both corners after extraction, the core soft reset's
+       assertion included (``make pnr``, see the README).
    * - Dynamic power in blanking below 10% of active-line power
      - Not measured. ``make power`` now takes the activity from a run of the synthesized netlist itself
        (``refline_camera_rate``, 300-cycle windows in the active part and in the ``wfl`` wait of one line), and
@@ -175,6 +182,24 @@ Weaknesses
      - Planted faults in the staging buffer's credits and read launch, the writer's buffered-beat check and the
        input FIFO's ready flag make their k-induction proofs end undecided, not with a counterexample within the
        induction depth. ``make formal`` fails on them, but gives no trace to debug from.
+   * - Synthesis' own timer between builds
+     - Over the two rounds of restructuring for synthesis' own path timer, the worst slack of one unit moved by
+       100 ps or more between builds whose RTL differed only in other units, and some builds left one gate
+       driving 43 gamma table macro pins with no buffer (down to -1,086 ps on those pins). The timer works on the
+       netlist before any buffering, so its figure for one path is known to within that swing only.
+   * - Reset assertion before placement
+     - Before placement the synchronized reset nets are taken as ideal: the cell that drives each net gets no
+       delay and no transition, because the nets are not buffered yet. The core reset assertion figure of ``make
+       synth`` therefore leaves out the reset tree. The layout's final report times the buffered tree.
+   * - Timing exceptions in scripts
+     - The false paths that come with the preset and clear arcs (paths launched at a synchronizer's clock on
+       which its reset net falls, and paths through a released asynchronous pin) name netlist cells and the
+       library's pin names (``RESETN``, ``SETN``), so they are set in the timing scripts and the layout's step
+       scripts rather than in ``syn/fbd_top.sdc``. The layout writes them into its later constraint files.
+   * - Hand-built adders in the scalar slot
+     - The scalar slot's adds and compares use a parallel-prefix adder written out in ``fbd_scalar_pkg``,
+       because the synthesis tool in use builds the ``+`` operator there as a ripple of full adders. Another
+       tool may not need it.
    * - Kept copy of the reset synchronizer
      - The host and the data memory read the core reset as data from a copy of the synchronizer's last stage, so
        that the unbuffered reset net does not reach the DMA credit path. The copy carries a ``keep`` attribute,

@@ -29,8 +29,9 @@ reads each stored line once per pass.
 
 This is release 1.0 of the core, `fbd_top`. Every unit of the architecture is built and tested at the top level, and the
 figures below were measured on the RTL of this commit, except where a row names an earlier commit. The
-release misses two sign-off items, the equivalence proof of the routed netlist and the power target, which are
-listed with their best figures in `doc/known_issues.rst`. The temporal denoiser, `fbd_tnr_top`, is built whole and
+release misses three sign-off items, the equivalence proof of the routed netlist, the power target and the slow
+corner at full size under synthesis' own timer, which are listed with their best figures in
+`doc/known_issues.rst`. The temporal denoiser, `fbd_tnr_top`, is built whole and
 tested at its top level, and is described in its own section below.
 
 ## Features
@@ -93,25 +94,28 @@ Every figure names the command that measured it. `make test` runs each of the te
 
 | Result | Figure | Measured by |
 | --- | --- | --- |
-| Unit and top-level tests of both blocks | 398 passed, 0 failed, and 2 known failures of the temporal denoiser (see below) | `make test` |
+| Unit and top-level tests of both blocks | 403 passed, 0 failed, and 2 known failures of the temporal denoiser (see below) | `make test` |
 | Reference line program at 3,840 pixels (target at most 2,400 cycles) | 2,314 cycles on every line, seed and pixel pattern, at the 4K60 source rate and under host and DMA traffic | `make refline` |
 | Longest data-memory waits in the reference line program under host and DMA traffic (core load, core store, host atomic, DMA write) | 6, 4, 7 and 5 cycles against bounds of 7, 6, 18 and 6, over 54 lines of 6 runs | `make refline` |
 | Longest data-memory waits under random arbiter traffic (core vector load, store, atomic) | 6, 5 and 11 cycles against bounds of 7, 6 and 18 | `dv/unit/dmem/run.sh` (`make test`) |
 | Gamma error over every 12-bit input, BT.709 OETF | 0.8174 LSB (limit 1) | `python3 dv/py/gamma_accuracy.py` (run by `make test` through `unit_pixel`) |
 | Gamma error over every 12-bit input, power 1/2.4 | 0.7015 LSB (limit 1) | as above |
-| Line and branch coverage of the RTL of both blocks | 100% of lines (4,301) and 99.8% of branches (1,872 of 1,874), with the written exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
+| Line and branch coverage of the RTL of both blocks | 100% of lines (4,368) and 99.8% of branches (1,898 of 1,900), with the written exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
 | Cover points (the corner cases of both blocks, opcodes, error causes, loop pushes and exits) | 274 cover points, 273 hit, 1 waived with its reason | `make coverage` |
 | Formal proofs | 25 of 25 proved: the core's 18 unbounded (abc pdr, or k-induction at depth 4), the temporal denoiser's 4 unbounded and 3 bounded at depths 10, 14 and 18 | `make formal` |
-| Mutant table (deliberate test bugs in copies of the RTL) | 59 rows across the core's nine units and the temporal denoiser's seven: 54 killed, 3 proved equivalent (eqy), 2 survived under written waivers | `make mutants-ci` |
-| Worst setup and hold slack at the slow corner, full size, before placement | +427.8 ps setup and +70.9 ps hold at 2.778 ns, met (commit `f91f0c0`) | `make synth` |
-| Worst setup and hold slack at the fast corner, full size, before placement | +1,369.9 ps setup and +10.1 ps hold, met (commit `f91f0c0`) | `make synth` |
-| Core stall path at the slow corner | +1,023.4 ps (36.8% of the period left) | `make synth` |
-| Cells, registers, area and clock gates at full size | 479,254 cells, 70,321 registers, 166,853 um2, 144 clock gates | `make synth` |
+| Mutant table (deliberate test bugs in copies of the RTL) | 58 rows across the core's nine units and the temporal denoiser's seven: 53 killed, 3 proved equivalent (eqy), 2 survived under written waivers | `make mutants-ci` |
+| Full size at the slow corner, synthesis' own path timer (ideal clocks, a lumped wire load per sink scaled by the netlist's area, no wire delay, no buffering yet) | missed: -14.4 ps worst setup slack over 32 endpoints at 2.778 ns (see known issues) | `make synth` |
+| Full size at the slow corner, OpenSTA (ideal clocks and reset nets, pin loads only, no wire load, preset and clear arcs on) | +352.2 ps setup and +67.7 ps hold at 2.778 ns, met | `make synth` |
+| Full size at the fast corner, OpenSTA as above | +1,450.2 ps setup and +10.3 ps hold, met | `make synth` |
+| Core soft reset assertion at full size, OpenSTA as above | +352.2 ps setup and +184.8 ps hold at the slow corner, +1,660.4 ps and +88.5 ps at the fast corner, met | `make synth` |
+| Core stall path at the slow corner, OpenSTA as above | +667.3 ps (24.0% of the period left), on a path from the core reset request through the clear arcs | `make synth` |
+| Cells, registers, area and clock gates at full size | 479,694 cells, 70,321 registers, 166,979 um2, 144 clock gates | `make synth` |
 | Reference line program on the synthesized full-size netlist (`refline_camera_rate`, seed 1) | passed: 28,788 cycles, 6 lines, every pixel and output beat as in the RTL test (commit `f91f0c0`, netlist built by the second simulator) | `make netlist-sim` |
 | Full-size netlist from unknown register values in the second simulator | passed: every valid, ready, `irq` and status output known in the 64 cycles after 16 cycles of reset | `make netlist-sim` |
 | Dynamic power in blanking against the active line (target below 10%) | not measured: OpenSTA annotates every pin from the netlist run but `report_power` gives no figure within 30 minutes (see known issues) | `make power` |
-| Layout of the whole block at `LANES=16`, `WIN_ROWS=3`, `MAX_LINE=2048` | every net routed (341,107), no router violation, worst slack at WC +69.2 ps setup and +34.5 ps hold, at BC +1,136.0 ps setup and +7.4 ps hold at 2.778 ns, 21 minutes (commit `f91f0c0`) | `make pnr` |
-| Equivalence of the routed netlist with the RTL | not passed: the checker reports a difference at `s_axis_tready` with 619 registers unpaired, undecided between a pairing fault and a design fault (see known issues) | `make pnr` |
+| Layout of the whole block at `LANES=16`, `WIN_ROWS=3`, `MAX_LINE=2048`, timed by the layout's own timer on extracted wires with propagated clocks and the preset and clear arcs on | every net routed (358,609), no router violation, worst slack at WC +243.0 ps setup and +51.3 ps hold, at BC +1,171.0 ps setup and +26.0 ps hold at 2.778 ns, 18 minutes | `make pnr` |
+| Core soft reset assertion in that layout, same timer | +319.3 ps setup and +236.2 ps hold at WC, +1,281.0 ps setup and +112.5 ps hold at BC, met, through a reset tree of 2 to 12 levels | `make pnr` |
+| Equivalence of the routed netlist with the RTL | not passed: the checker ends undecided (exit 2) on a control hazard at the system reset synchronizer's last stage, which has no partner of its own in the reference (see known issues) | `make pnr` |
 
 The formal proofs run at small sizes: the FIFO at a depth of four, the window at 16 and 32 lanes with three rows
 and lines of four words, the input stream FIFO at 16 lanes, the output stream FIFO and the arbiter at 16 and 32
@@ -123,25 +127,29 @@ four reads outstanding or a burst longer than 16 beats or across 4 KB, that ever
 instruction memory and the shadow-write register lands once within a stated wait, and that each stored
 line-buffer word is read once per pass. `doc/verification.rst` lists each proof with its size and engine.
 
-Worst slow-corner setup slack per unit, from `make synth` on commit `f91f0c0`:
+Worst slow-corner setup slack per unit, from `make synth` (OpenSTA with the settings above):
 
 | Unit | Cells | Clock gates | Setup slack at SS (ps) |
 | --- | --- | --- | --- |
-| fetch | 2,902 | 0 | +664.5 |
-| scalar | 9,008 | 16 | +546.1 |
-| vector | 265,331 | 45 | +461.2 |
-| window | 33,331 | 8 | +888.8 |
-| pixel | 97,644 | 18 | +468.6 |
-| host | 18,717 | 0 | +780.0 |
-| stream in | 29,286 | 48 | +850.4 |
-| stream out | 8,889 | 0 | +992.0 |
-| data memory | 8,470 | 9 | +427.8 |
-| DMA | 5,572 | 0 | +759.5 |
+| fetch | 2,869 | 0 | +900.8 |
+| scalar | 9,845 | 16 | +640.4 |
+| vector | 266,496 | 45 | +574.2 |
+| window | 33,506 | 8 | +949.9 |
+| pixel | 97,529 | 18 | +352.2 |
+| host | 18,870 | 0 | +871.5 |
+| stream in | 29,301 | 48 | +881.7 |
+| stream out | 8,412 | 0 | +1,111.0 |
+| data memory | 7,106 | 9 | +644.4 |
+| DMA | 5,581 | 0 | +915.0 |
 
-The synthesis and timing figures come from the tools named in `tools/README.rst`, on ideal clocks before
-placement, with wires estimated by fan-out and no buffering of high-fan-out nets. The layout is of the whole
-block at the smallest build rather than unit by unit, because a layout per unit would leave the macros' placement
-against each other and the paths between the units untimed. `syn/README.rst` gives the layout settings.
+The synthesis and timing figures come from the tools named in `tools/README.rst`, before placement, where no net
+is buffered yet. OpenSTA takes the clock and the synchronized reset nets as ideal and loads every net with its
+pins alone. Synthesis' own timer adds a lumped wire load per sink, scaled by the netlist's area, and no wire
+delay. The preset and clear arcs are timed, so the core soft reset's assertion through the clear pins is checked
+at both corners, before placement and in the layout. The layout is of the whole block at the smallest build
+rather than unit by unit, because a layout per unit would leave the macros' placement against each other and the
+paths between the units untimed. `syn/README.rst` gives the constraints, the timing exceptions and the layout
+settings.
 
 ## Temporal denoiser
 

@@ -142,22 +142,30 @@ eqy cannot prove. Every other survivor needs a new test case in its unit testben
 
 ## Results
 
-The whole table was run by `make mutants-ci` in a CI run on a clean clone, which took 438 s of wall time with four
-rows in parallel, after a baseline run of every unit's testbench without a mutant. Row 13 has left the table because
-its line was edited.
+The whole table was run by `make mutants-ci` in a CI run on a clean clone of commit `dff6aa3`, which took 437 s of
+wall time with four rows in parallel, after a baseline run of every unit's testbench without a mutant. Row 13 has
+left the table because its line was edited, and row 27 because the scalar ALU's add moved into the package's
+prefix adder and its line was gone.
 
 | Unit | Rows | Killed | Equivalent | Waived |
 | ---- | ---- | ------ | ---------- | ------ |
 | fetch | 4 | 4 | 0 | 0 |
-| scalar | 8 | 8 | 0 | 0 |
-| vector | 4 | 4 | 0 | 0 |
+| scalar | 7 | 7 | 0 | 0 |
+| vector | 5 | 5 | 0 | 0 |
 | window | 4 | 3 | 0 | 1 (row 6) |
 | stream | 5 | 5 | 0 | 0 |
 | host | 4 | 4 | 0 | 0 |
 | pixel | 5 | 4 | 0 | 1 (row 32) |
 | dmem | 5 | 4 | 1 (row 38) | 0 |
 | dma | 5 | 5 | 0 | 0 |
-| all | 44 | 41 | 1 | 2 |
+| tnr_input | 2 | 2 | 0 | 0 |
+| tnr_fetch | 2 | 2 | 0 | 0 |
+| tnr_cache | 2 | 1 | 1 (row 53) | 0 |
+| tnr_motion | 2 | 2 | 0 | 0 |
+| tnr_blend | 2 | 1 | 1 (row 56) | 0 |
+| tnr_output | 2 | 2 | 0 | 0 |
+| tnr_host | 2 | 2 | 0 | 0 |
+| all | 58 | 53 | 3 | 2 |
 
 Row 47 was added after that run and was run alone with `python3 dv/mutants/run.py --jobs 2 --ids 47`. The vector
 testbench killed it in every build on the quiet-gate assertion of the product gate, in 1,380 s of wall time on a
