@@ -218,13 +218,13 @@ Every figure names the command that measured it. The figures were measured on th
 | Luma PSNR gain after 8 frames, static scene, noise sigma 8 (target at least 6 dB) | 7.33 dB | `make tnr-targets` |
 | Luma PSNR gain after 8 frames, pan of (3, 1) (target at least 4 dB) | 5.76 dB, with 99.4% of textured blocks on the true vector from the fourth frame (target 90%) | `make tnr-targets` |
 | Line and branch coverage of the denoiser's seven units | 100% of lines (1,938) and 100% of branches (719) after written exclusions, 50 cover points all hit | `make coverage` |
-| Worst setup and hold slack at the slow corner, full size (`MAX_LINE` 4096, `RANGE_Y` 4), before placement | +565.9 ps setup and +63.3 ps hold at 2.778 ns, met | `make tnr-synth` |
-| Worst setup and hold slack at the fast corner | +1,034.2 ps setup and +3.7 ps hold, met | `make tnr-synth` |
-| Synthesis' own timer at the slow corner, wires by fan-out | +47.6 ps, no endpoint below zero | `make tnr-synth` |
+| Full size (`MAX_LINE` 4096, `RANGE_Y` 4) at the slow corner, OpenSTA (ideal clocks and reset nets, pin loads only, no wire load, preset and clear arcs on) | +565.9 ps setup and +63.3 ps hold at 2.778 ns, met | `make tnr-synth` |
+| Full size at the fast corner, OpenSTA as above | +1,034.2 ps setup and +3.7 ps hold, met | `make tnr-synth` |
+| Full size at the slow corner, synthesis' own path timer (ideal clocks, a lumped wire load per sink scaled by the netlist's area, no wire delay) | +47.6 ps, no endpoint below zero | `make tnr-synth` |
 | Cells, registers, area and clock gates at full size | 160,368 cells, 34,151 registers, 174,622 um2, 72 clock gates | `make tnr-synth` |
 
-The first figures of the synthesis rows come from OpenSTA on ideal clocks, the third from the synthesis tool's
-own timer. `tools/tnr_synth.rst` gives the figures per unit. The denoiser has not been laid out.
+These figures come from `make tnr-synth` on commit `ef83fa9`, whose denoiser RTL is that of this commit.
+`tools/tnr_synth.rst` gives the figures per unit. The denoiser has not been laid out.
 
 ## Documents
 
