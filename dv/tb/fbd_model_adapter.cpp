@@ -4,8 +4,6 @@
 namespace fbd {
 namespace tb {
 
-namespace {
-
 Config model_config(const BuildConfig &config) {
   Config result;
   result.lanes = config.lanes;
@@ -14,6 +12,8 @@ Config model_config(const BuildConfig &config) {
   result.has_data_memory = true;
   return result;
 }
+
+namespace {
 
 bool is_wfl(const enc::Bundle &bundle) { return enc::field(enc::scalar_slot(bundle), 42, 6) == enc::SOP_WFL; }
 

@@ -9,6 +9,9 @@
 #include "fbd_bench.h"
 
 namespace fbd {
+
+struct Config;
+
 namespace tb {
 
 struct Scenario {
@@ -71,6 +74,8 @@ struct Observed {
 };
 
 // the reference model side, kept in one file so that only it depends on the model's interface
+// model settings of a build, with the data memory
+Config model_config(const BuildConfig &config);
 Expected run_model(const Scenario &scenario, const BuildConfig &config);
 // the model takes each stage in turn when it blocks
 Expected run_model_staged(const Scenario &scenario, const BuildConfig &config, const std::vector<Stage> &stages);

@@ -61,18 +61,9 @@ class BenchSystem : public SystemMemory {
   SystemImage written_;
 };
 
-Config model_config(const tb::BuildConfig &config) {
-  Config result;
-  result.lanes = config.lanes;
-  result.win_rows = config.win_rows;
-  result.max_line = config.max_line;
-  result.has_data_memory = true;
-  return result;
-}
-
 // the host port with the model beside it
 struct Channel {
-  explicit Channel(Bench &target) : bench(target), model(model_config(target.config())), system(target) {}
+  explicit Channel(Bench &target) : bench(target), model(tb::model_config(target.config())), system(target) {}
 
   void write(uint32_t offset, uint32_t value) {
     model.host_write(offset, value);

@@ -10,15 +10,6 @@ namespace top {
 
 namespace {
 
-Config model_config(const tb::BuildConfig &config) {
-  Config result;
-  result.lanes = config.lanes;
-  result.win_rows = config.win_rows;
-  result.max_line = config.max_line;
-  result.has_data_memory = true;
-  return result;
-}
-
 std::string hex(uint32_t value) {
   char text[16];
   std::snprintf(text, sizeof text, "0x%08x", value);
@@ -324,7 +315,7 @@ TOP_TEST(core_reset_first_access) {
 // reset values, read-only and unmapped offsets and byte strobes against the model
 TOP_TEST(register_access) {
   const tb::BuildConfig &config = bench.config();
-  Model model(model_config(config));
+  Model model(tb::model_config(config));
 
   auto check_read = [&](uint32_t offset) {
     uint32_t expected = model.host_read(offset);

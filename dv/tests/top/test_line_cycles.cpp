@@ -15,15 +15,6 @@ constexpr uint32_t RESULT_ADDRESS = 0x200;
 constexpr uint32_t ILLEGAL_OPCODE = 0x3f;
 constexpr uint64_t RUN_LIMIT = 4000;
 
-Config model_config(const tb::BuildConfig &config) {
-  Config result;
-  result.lanes = config.lanes;
-  result.win_rows = config.win_rows;
-  result.max_line = config.max_line;
-  result.has_data_memory = true;
-  return result;
-}
-
 bool spins(Ending ending) { return ending == Ending::HostHalt || ending == Ending::CoreReset; }
 
 // The first run counts one line of 11 cycles and ends while the next line is counted. The second run stores
@@ -70,7 +61,7 @@ struct Figures {
 };
 
 Figures model_figures(Bench &bench, const Program &program, Ending ending, uint64_t spin_cycles) {
-  Model model(model_config(bench.config()));
+  Model model(tb::model_config(bench.config()));
   model.host_write(CSR_WFL_THRESHOLD, 0);
   for (size_t index = 0; index < program.bundles().size(); ++index)
     model.write_bundle(static_cast<uint32_t>(index), program.bundles()[index]);
