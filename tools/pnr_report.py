@@ -6,10 +6,10 @@ import os
 import re
 import sys
 
+from report_units import split_unit
+
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
-UNITS = ("u_core/u_fetch", "u_core/u_scalar", "u_core/u_vector", "u_core/u_window", "u_core/u_pixel",
-         "u_host", "u_stream_in", "u_stream_out", "u_dmem", "u_dma")
 SUMMARY_KEYS = ("nets_routed", "nets_unrouted", "cells", "cell_area", "macros", "macro_area", "physical_cells",
                 "clock_gates", "core_area", "utilization")
 
@@ -83,12 +83,11 @@ def failing_endpoints(reports, corner, check):
 
 
 def unit_and_block(endpoint):
+    found = split_unit(endpoint)
+    if found:
+        unit, below = found
+        return unit, re.split(r"[.$\[]", below[0])[0] if len(below) > 1 else "ports"
     parts = endpoint.split("/")
-    for depth in (2, 1):
-        unit = "/".join(parts[:depth])
-        if len(parts) > depth and unit in UNITS:
-            block = re.split(r"[.$\[]", parts[depth])[0] if len(parts) > depth + 1 else "ports"
-            return unit, block
     return ("top level", re.split(r"[.$\[]", parts[0])[0]) if len(parts) > 1 else ("output ports", endpoint)
 
 

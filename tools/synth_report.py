@@ -6,9 +6,10 @@ import os
 import re
 import sys
 
+from report_units import CORE_UNITS, split_unit
+
 CORNERS = ("SS", "FF")
-UNITS = ("u_core/u_fetch", "u_core/u_scalar", "u_core/u_vector", "u_core/u_window", "u_core/u_pixel",
-         "u_host", "u_stream_in", "u_stream_out", "u_dmem", "u_dma")
+UNITS = CORE_UNITS
 REST = "clk"
 STALL_PATH = True
 CORE_RESET = True
@@ -71,12 +72,8 @@ def paths(build, name):
 
 
 def unit_of(name):
-    parts = name.split("/")
-    for depth in (2, 1):
-        unit = "/".join(parts[:depth])
-        if len(parts) > depth and unit in UNITS:
-            return unit
-    return REST
+    found = split_unit(name, UNITS)
+    return found[0] if found else REST
 
 
 def collect_synthesis(build):
