@@ -78,7 +78,8 @@ Targets
 Failing tests
 -------------
 
-No test is marked ``xfail``.
+No test of the core is marked ``xfail``. The temporal denoiser's two, ``throughput_4k60`` and
+``back_to_back_4k60``, stand in its section below.
 
 Weaknesses
 ----------
