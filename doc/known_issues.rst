@@ -22,7 +22,7 @@ Features not in this release
        ``NOT-EQUIVALENT`` at ``s_axis_tready`` with 619 registers left unpaired and a hint on the same stage, and
        the synthesized netlist before layout also differed, which points at the pairing of synthesis and
        reference rather than at the layout. Whether the difference comes from that pairing or from the design
-       is not decided. The full-size synthesized netlist of commit ``f91f0c0`` passes the reference line program
+       is not decided. The full-size synthesized netlist of commit ``5ade142`` passes the reference line program
        in simulation (``make netlist-sim``), which is not a proof.
    * - Lens distortion warp engine with bounded-latency fetch
      - Not built. It is the third block of the requirements, after the temporal denoiser, and this release holds
@@ -68,12 +68,13 @@ Targets
      - Not measured. ``make power`` now takes the activity from a run of the synthesized netlist itself
        (``refline_camera_rate``, 300-cycle windows in the active part and in the ``wfl`` wait of one line), and
        OpenSTA annotates every pin of the netlist from it (2,319,615 pin activities on commit ``f91f0c0``), but
-       ``report_power`` gave no figure in either of two runs: after about 50 minutes on a heavily loaded machine,
-       and after more than 30 minutes at a full core per window on a lightly loaded one. The target is therefore
-       missed after two attempts. In those windows 9,594 of the 69,552 clock
-       pins of registers and clock gates are clocked in every cycle (the host, output stream, DMA, scalar and
-       fetch units hold most of them), and clock-pin toggles in blanking are 60% of those in the active window.
-       No change to the RTL has been tried for this target yet.
+       ``report_power`` gave no figure in either of two runs: after about 50 minutes on a heavily loaded machine
+       (netlist of commit ``431c1ba``), and after more than 30 minutes at a full core per window on a lightly
+       loaded one (commit ``f91f0c0``). The target is therefore missed after two attempts. In the windows of the
+       ``431c1ba`` run, 9,594 of the 69,552 clock pins of registers and clock gates were clocked in every cycle
+       (the host, output stream, DMA, scalar and fetch units held most of them), and clock-pin toggles in
+       blanking were 60% of those in the active window. These clock-pin counts were not taken again on later
+       RTL. No change to the RTL has been tried for this target yet.
 
 Failing tests
 -------------
@@ -174,6 +175,9 @@ Weaknesses
    * - Constant load-store size bit
      - The load-store unit issues words and vectors only, so the low size bit of its request is removed as
        constant.
+   * - Constant input line-width bit
+     - The input stream unit stores the line width with each FIFO entry after clamping it to ``MAX_LINE``, so at
+       ``MAX_LINE=4096`` the top bit of every stored width is removed as constant (64 bits at full size).
    * - Assumptions of the formal proofs
      - The staging buffer proof assumes that the reader and the target stage push only into reserved slots, and
        the reader and writer proofs assume that a command reaches them only when idle. No proof covers these, and
@@ -214,8 +218,8 @@ Weaknesses
        the wrappers' RTL models give x.
    * - Netlist simulation in Verilator
      - Verilator 5.052 was stopped by the kernel's out-of-memory handler at 7 GB, 12 minutes into elaborating
-       the full-size netlist on the shared machine, so ``make netlist-sim`` builds the harness with the second
-       simulator's Verilator-compatible front end instead.
+       the full-size netlist of commit ``431c1ba`` on the shared machine, so ``make netlist-sim`` builds the
+       harness with the second simulator's Verilator-compatible front end instead.
 
 Temporal denoiser
 -----------------

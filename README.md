@@ -110,9 +110,9 @@ Every figure names the command that measured it. `make test` runs each of the te
 | Core soft reset assertion at full size, OpenSTA as above | +352.2 ps setup and +184.8 ps hold at the slow corner, +1,660.4 ps and +88.5 ps at the fast corner, met | `make synth` |
 | Core stall path at the slow corner, OpenSTA as above | +667.3 ps (24.0% of the period left), on a path from the core reset request through the clear arcs | `make synth` |
 | Cells, registers, area and clock gates at full size | 479,694 cells, 70,321 registers, 166,979 um2, 144 clock gates | `make synth` |
-| Reference line program on the synthesized full-size netlist (`refline_camera_rate`, seed 1) | passed: 28,788 cycles, 6 lines, every pixel and output beat as in the RTL test (commit `f91f0c0`, netlist built by the second simulator) | `make netlist-sim` |
-| Full-size netlist from unknown register values in the second simulator | passed: every valid, ready, `irq` and status output known in the 64 cycles after 16 cycles of reset | `make netlist-sim` |
-| Dynamic power in blanking against the active line (target below 10%) | not measured: OpenSTA annotates every pin from the netlist run but `report_power` gives no figure within 30 minutes (see known issues) | `make power` |
+| Reference line program on the synthesized full-size netlist (`refline_camera_rate`, seed 1) | passed: 28,788 cycles, 6 lines, every pixel and output beat as in the RTL test (commit `5ade142`, netlist built by the second simulator) | `make netlist-sim` |
+| Full-size netlist from unknown register values in the second simulator | passed: every valid, ready, `irq` and status output known in the 64 cycles after 16 cycles of reset (commit `5ade142`) | `make netlist-sim` |
+| Dynamic power in blanking against the active line (target below 10%) | not measured: OpenSTA annotated every pin from the netlist run but `report_power` gave no figure within 30 minutes (commit `f91f0c0`, see known issues) | `make power` |
 | Layout of the whole block at `LANES=16`, `WIN_ROWS=3`, `MAX_LINE=2048`, timed by the layout's own timer on extracted wires with propagated clocks and the preset and clear arcs on | every net routed (358,609), no router violation, worst slack at WC +243.0 ps setup and +51.3 ps hold, at BC +1,171.0 ps setup and +26.0 ps hold at 2.778 ns, 18 minutes | `make pnr` |
 | Core soft reset assertion in that layout, same timer | +319.3 ps setup and +236.2 ps hold at WC, +1,281.0 ps setup and +112.5 ps hold at BC, met, through a reset tree of 2 to 12 levels | `make pnr` |
 | Equivalence of the routed netlist with the RTL | not passed: the checker ends undecided (exit 2) on a control hazard at the system reset synchronizer's last stage, which has no partner of its own in the reference (see known issues) | `make pnr` |
