@@ -44,5 +44,6 @@ export PRE_GLOBAL_ROUTE_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
 # routing put paths from macro outputs up to 24 ps below the global route estimate.
 export HOLD_SLACK_MARGIN = 30
 
-# slack per corner, wiring and area for the report
+# slack per corner, wiring and area for the report, with the core soft reset
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/corner_report.tcl
+export CORE_RESET_REPORT = 1
