@@ -1,16 +1,22 @@
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
 
+# one block per make, the core unless these name another
+PNR_TOP ?= $(TOP)
+PNR_DESIGN_LIST ?= $(DESIGN_LIST)
+PNR_SDC ?= $(SYNTH_SDC)
+PNR_KEEP_MODULES ?= $(SYNTH_KEEP_MODULES)
 PNR_BUILD ?= build/pnr
 PNR_PARAMETERS ?= LANES=16 WIN_ROWS=3 MAX_LINE=2048
-PNR_CONFIG := syn/pnr/config.mk
+PNR_CONFIG ?= syn/pnr/config.mk
+PNR_REPORT_OPTIONS ?=
 PNR_FLOW_TARGET ?= finish
 PNR_EQCHECK_WALL ?= 3600
 PNR_EQCHECK_THREADS ?= 4
 
 pnr_root = $(abspath $(PNR_BUILD))
 pnr_flow_dir = $(pnr_root)/flow
-pnr_results = $(pnr_flow_dir)/results/asap7/$(TOP)/base
+pnr_results = $(pnr_flow_dir)/results/asap7/$(PNR_TOP)/base
 pnr_eqcheck_dir = $(pnr_root)/eqcheck
 
 pnr_flow = cd $(pnr_flow_dir) && nice $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -21,19 +27,35 @@ pnr_flow = cd $(pnr_flow_dir) && nice $(MAKE) --no-print-directory -f $(FLOW_HOM
 # the macros of the reference and the netlist are compared at their pins
 pnr_eqcheck_libs = $(call asap7_cell_libs,SS) $(SYNTH_MACRO_LIBS)
 
-.PHONY: pnr pnr_netlist pnr_layout pnr_reference pnr_eqcheck
+pnr_synth_environment = \
+	SYNTH_TOP=$(PNR_TOP) \
+	SYNTH_DESIGN_LIST=$(PNR_DESIGN_LIST) \
+	SYNTH_SDC=$(PNR_SDC) \
+	SYNTH_PARAMETERS='$(PNR_PARAMETERS)' \
+	SYNTH_KEEP_MODULES='$(PNR_KEEP_MODULES)' \
+	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
+	SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)'
 
-pnr: pnr_layout pnr_eqcheck
-	$(PYTHON) tools/pnr_report.py --build $(PNR_BUILD) --top $(TOP)
+.PHONY: pnr pnr_block pnr_netlist pnr_layout pnr_reference pnr_eqcheck
 
-pnr_netlist: SYNTH_PARAMETERS = $(PNR_PARAMETERS)
+# Each block runs in a make of its own, so that a failed core layout or check
+# still lets the denoiser run, and the target fails if either block does.
+pnr:
+	@failed=; \
+	$(MAKE) --no-print-directory pnr_block || failed="$$failed $(TOP)"; \
+	$(MAKE) --no-print-directory tnr-pnr || failed="$$failed $(TNR_TOP)"; \
+	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
+
+pnr_block: pnr_layout pnr_eqcheck
+	$(PYTHON) tools/pnr_report.py --build $(PNR_BUILD) --top $(PNR_TOP) $(PNR_REPORT_OPTIONS)
+
 pnr_netlist:
 	@mkdir -p $(PNR_BUILD)/synth $(PNR_BUILD)/eqcheck/in
 	@rm -rf $(PNR_BUILD)/synth/* $(PNR_BUILD)/eqcheck/in/stages
-	@echo "synthesis of $(TOP) ($(PNR_PARAMETERS)) into $(PNR_BUILD)/synth"
+	@echo "synthesis of $(PNR_TOP) ($(PNR_PARAMETERS)) into $(PNR_BUILD)/synth"
 	@git describe --always --dirty > $(PNR_BUILD)/synth/source_version 2>/dev/null \
 		|| echo unknown > $(PNR_BUILD)/synth/source_version
-	$(synth_environment) SYNTH_STAGES=$(pnr_eqcheck_dir)/in/stages \
+	$(pnr_synth_environment) SYNTH_STAGES=$(pnr_eqcheck_dir)/in/stages \
 		SYNTH_CELL_LIBS='$(call asap7_cell_libs,SS)' \
 		nice $(GATESYN) tools/synth.tcl $(PNR_BUILD)/synth $(SYNTH_THREADS) $(SYNTH_EFFORT) \
 		> $(PNR_BUILD)/synth/gatesyn.log 2>&1 || { tail -20 $(PNR_BUILD)/synth/gatesyn.log; exit 1; }
@@ -43,18 +65,18 @@ pnr_netlist:
 # keep its own synthesis from running.
 pnr_layout: pnr_netlist
 	@rm -rf $(PNR_BUILD)/flow
-	@mkdir -p $(PNR_BUILD)/flow/results/asap7/$(TOP)/base
-	cp $(PNR_BUILD)/synth/$(TOP).v $(pnr_results)/1_2_yosys.v
-	cp $(SYNTH_SDC) $(pnr_results)/1_2_yosys.sdc
+	@mkdir -p $(PNR_BUILD)/flow/results/asap7/$(PNR_TOP)/base
+	cp $(PNR_BUILD)/synth/$(PNR_TOP).v $(pnr_results)/1_2_yosys.v
+	cp $(PNR_SDC) $(pnr_results)/1_2_yosys.sdc
 	@date +%s > $(PNR_BUILD)/flow/start_seconds
 	$(pnr_flow) $(PNR_FLOW_TARGET) > $(pnr_flow_dir)/flow.log 2>&1 || { tail -30 $(pnr_flow_dir)/flow.log; exit 1; }
 	@date +%s > $(PNR_BUILD)/flow/end_seconds
 
 pnr_reference:
 	@mkdir -p $(PNR_BUILD)/eqcheck/in
-	nice $(GATESYN) ref --top $(TOP) $(addprefix -G,$(PNR_PARAMETERS)) \
+	nice $(GATESYN) ref --top $(PNR_TOP) $(addprefix -G,$(PNR_PARAMETERS)) \
 		$(addprefix --lib ,$(pnr_eqcheck_libs)) --findings $(PNR_BUILD)/eqcheck/in/ref.findings \
-		-o $(PNR_BUILD)/eqcheck/in/ref.v -f $(DESIGN_LIST) > $(PNR_BUILD)/eqcheck/ref.log 2>&1 \
+		-o $(PNR_BUILD)/eqcheck/in/ref.v -f $(PNR_DESIGN_LIST) > $(PNR_BUILD)/eqcheck/ref.log 2>&1 \
 		|| { tail -20 $(PNR_BUILD)/eqcheck/ref.log; exit 1; }
 
 # x in the reference (reads past the end of an array, SV-276 in synthesis)
@@ -74,8 +96,8 @@ pnr_eqcheck: pnr_layout pnr_reference
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$(TOP)'"; \
-	  echo "verilog_design2_top: '$(TOP)'"; \
+	  echo "verilog_design1_top: '$(PNR_TOP)'"; \
+	  echo "verilog_design2_top: '$(PNR_TOP)'"; \
 	  echo "liberty_files: [$(pnr_quoted_libs)]"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: $(pnr_golden_x)"; \
@@ -88,3 +110,36 @@ pnr_eqcheck: pnr_layout pnr_reference
 	  echo "log_file: eqcheck.log"; } > $(PNR_BUILD)/eqcheck/job.yaml
 	cd $(pnr_eqcheck_dir) && { nice $(EQCHECK) --config job.yaml > run.log 2>&1; echo $$? > status; }
 	@tail -5 $(PNR_BUILD)/eqcheck/run.log
+
+# The denoiser runs the same targets in a make of its own with its top, file
+# list, constraints and flow config, so that both blocks share one equivalence job.
+TNR_PNR_BUILD ?= build/tnr_pnr
+TNR_PNR_PARAMETERS ?= MAX_LINE=4096 RANGE_Y=4
+TNR_PNR_CONFIG := syn/pnr/tnr_config.mk
+
+tnr_pnr_variables = \
+	PNR_TOP=$(TNR_TOP) \
+	PNR_DESIGN_LIST=$(TNR_DESIGN_LIST) \
+	PNR_SDC=$(TNR_SYNTH_SDC) \
+	PNR_KEEP_MODULES='$(TNR_SYNTH_KEEP_MODULES)' \
+	PNR_BUILD=$(TNR_PNR_BUILD) \
+	PNR_PARAMETERS='$(TNR_PNR_PARAMETERS)' \
+	PNR_CONFIG=$(TNR_PNR_CONFIG) \
+	PNR_REPORT_OPTIONS=--no-core-reset
+
+.PHONY: tnr-pnr tnr-pnr-netlist tnr-pnr-layout tnr-pnr-reference tnr-pnr-eqcheck
+
+tnr-pnr:
+	$(MAKE) --no-print-directory $(tnr_pnr_variables) pnr_block
+
+tnr-pnr-netlist:
+	$(MAKE) --no-print-directory $(tnr_pnr_variables) pnr_netlist
+
+tnr-pnr-layout:
+	$(MAKE) --no-print-directory $(tnr_pnr_variables) pnr_layout
+
+tnr-pnr-reference:
+	$(MAKE) --no-print-directory $(tnr_pnr_variables) pnr_reference
+
+tnr-pnr-eqcheck:
+	$(MAKE) --no-print-directory $(tnr_pnr_variables) pnr_eqcheck

@@ -158,6 +158,8 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--no-equivalence", action="store_true",
                         help="report the layout without the equivalence check, which then counts as not run")
+    parser.add_argument("--no-core-reset", action="store_true",
+                        help="the top has no soft reset through clear pins, so no assertion paths or reset tree")
     arguments = parser.parse_args()
 
     flow = os.path.join(arguments.build, "flow")
@@ -171,13 +173,14 @@ def main():
         paths = {(corner, check): worst_paths(reports, corner, check) for corner in CORNERS for check in CHECKS}
         data_pins = {(corner, check): worst_paths(reports, corner, check, suffix="_no_clear_arcs")
                      for corner in CORNERS for check in CHECKS}
+        core_reset = not arguments.no_core_reset
         resets = {(corner, check): worst_paths(reports, corner, check, kind="reset_assertion")
-                  for corner in CORNERS for check in CHECKS}
+                  for corner in CORNERS for check in CHECKS} if core_reset else {}
         reset_texts = {(corner, check): read(os.path.join(reports, f"6_reset_assertion_{corner}_{check}.txt"))
-                       for corner in CORNERS for check in CHECKS}
+                       for corner in CORNERS for check in CHECKS} if core_reset else {}
         failing = {(corner, check): failing_endpoints(reports, corner, check)
-                   for corner in CORNERS for check in CHECKS}
-        tree = core_reset_tree(reports)
+                   for corner in CORNERS for check in CHECKS} if core_reset else {}
+        tree = core_reset_tree(reports) if core_reset else None
         violations = router_violations(reports, logs)
         synthesized = synthesized_cells(os.path.join(arguments.build, "synth", f"{arguments.top}.v"))
         status, verdict = (None, "not run") if arguments.no_equivalence else equivalence(arguments.build)
@@ -192,7 +195,7 @@ def main():
         print(f"pnr report: {error}", file=sys.stderr)
         return 2
 
-    lines.append(f"source {source}, layout {end - start} s")
+    lines.append(f"{arguments.top}, source {source}, layout {end - start} s")
     lines.append("")
     lines.append(f"{'corner':6} {'check':5} {'slack ps':>9}  start -> end")
     for (corner, check), found in paths.items():
@@ -206,20 +209,22 @@ def main():
         before = found[0]["slack"]
         lines.append(f"{corner:6} {check:5} {before:9.1f}  {paths[(corner, check)][0]['slack'] - before:+.1f}")
     lines.append("")
-    lines.append("core reset assertion, from the request register through the clear arcs")
+    lines.append("core reset assertion, from the request register through the clear arcs" if core_reset
+                 else "no core soft reset through clear pins")
     for (corner, check), found in resets.items():
         worst = found[0]
         lines.append(f"{corner:6} {check:5} {worst['slack']:9.1f}  {worst['start']} -> {worst['end']}")
         if worst["slack"] < 0:
             failures.append(f"core reset assertion {check} slack {worst['slack']:.1f} ps at {corner}")
             failing_paths.append(reset_texts[(corner, check)])
-    lines.append("")
-    lines.append(f"core reset tree: {tree['pins']} asynchronous pins, {tree['depth'][0]} to {tree['depth'][1]} "
-                 f"buffer and inverter levels below the synchronizer")
-    for corner in CORNERS:
-        count, low, high = tree["insertion"][corner]
-        lines.append(f"  {corner} assertion delay from the synchronizer output {low:.1f} to {high:.1f} ps "
-                     f"over {count} pins on an assertion path")
+    if tree:
+        lines.append("")
+        lines.append(f"core reset tree: {tree['pins']} asynchronous pins, {tree['depth'][0]} to {tree['depth'][1]} "
+                     f"buffer and inverter levels below the synchronizer")
+        for corner in CORNERS:
+            count, low, high = tree["insertion"][corner]
+            lines.append(f"  {corner} assertion delay from the synchronizer output {low:.1f} to {high:.1f} ps "
+                         f"over {count} pins on an assertion path")
     failing_lines = []
     for (corner, check), found in failing.items():
         if not found:

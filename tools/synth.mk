@@ -36,9 +36,17 @@ synth_environment = \
 	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
 	SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)'
 
-.PHONY: synth synth_netlist synth_clock_gate synth_timing
+.PHONY: synth synth_core synth_netlist synth_clock_gate synth_timing
 
-synth: synth_clock_gate synth_timing
+# Each block runs in a make of its own, so that a failed core run still lets
+# the denoiser run, and the target fails if either block does.
+synth:
+	@failed=; \
+	$(MAKE) --no-print-directory synth_core || failed="$$failed $(TOP)"; \
+	$(MAKE) --no-print-directory tnr-synth || failed="$$failed $(TNR_TOP)"; \
+	if [ -n "$$failed" ]; then echo "synth failed:$$failed"; exit 1; fi
+
+synth_core: synth_clock_gate synth_timing
 	$(PYTHON) tools/synth_report.py --build $(SYNTH_BUILD) --top $(TOP)
 
 synth_netlist:
