@@ -25,6 +25,21 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# slew, load and fanout limits, every violator per corner
+foreach corner $::env(CORNERS) {
+  report_check_types -max_slew -max_capacitance -max_fanout -violators -corner $corner \
+    > $report_dir/6_limits_${corner}.txt
+  set limits [open $report_dir/6_limits_${corner}.txt a]
+  puts $limits "limits done"
+  close $limits
+}
+
+# unclocked registers, ports without delays and unconstrained endpoints
+check_setup -verbose > $report_dir/6_check_setup.txt
+set setup_checks [open $report_dir/6_check_setup.txt a]
+puts $setup_checks "check_setup done"
+close $setup_checks
+
 # core soft reset, for a block that asserts it through clear pins
 if {$::env(CORE_RESET_REPORT)} {
   source [file join [file dirname [info script]] core_reset_report.tcl]
