@@ -23,6 +23,10 @@ TREE_PINS = re.compile(r"^pins (\d+)$")
 TREE_DEPTH = re.compile(r"^depth (\d+) (\d+)$")
 TREE_INSERTION = re.compile(r"^insertion (\w+) (\d+) (-?[0-9.]+) (-?[0-9.]+)$")
 VERDICT = re.compile(r"\[eqcheck\] Verdict: (.*)$")
+LIMIT_KIND = re.compile(r"^(max|min) (slew|capacitance|fanout)$")
+LIMIT_HEAD = re.compile(r"^(Pin|-+)(\s|$)")
+LIMIT_VIOLATOR = re.compile(r"^(\S+)\s+-?[0-9.]+\s+-?[0-9.]+\s+(-[0-9.]+) \(VIOLATED\)$")
+FALLBACK = "Falling back to global route-based estimates"
 
 
 class ReportError(Exception):
@@ -113,6 +117,38 @@ def core_reset_tree(reports):
     return tree
 
 
+def limit_violations(reports, corner):
+    name = f"6_limits_{corner}.txt"
+    lines = [line.strip() for line in read(os.path.join(reports, name)).splitlines() if line.strip()]
+    if not lines or lines[-1] != "limits done":
+        raise ReportError(f"no closing line in {name}")
+    found = {}
+    kind = None
+    for text in lines[:-1]:
+        heading, violator = LIMIT_KIND.match(text), LIMIT_VIOLATOR.match(text)
+        if heading:
+            kind = text
+        elif violator and kind:
+            found.setdefault(kind, []).append((float(violator.group(2)), violator.group(1)))
+        elif not LIMIT_HEAD.match(text):
+            raise ReportError(f"cannot parse '{text}' in {name}")
+    return found
+
+
+def setup_findings(reports):
+    name = "6_check_setup.txt"
+    lines = [line.strip() for line in read(os.path.join(reports, name)).splitlines() if line.strip()]
+    if not lines or lines[-1] != "check_setup done":
+        raise ReportError(f"no closing line in {name}")
+    return lines[:-1]
+
+
+def extracted(results, logs):
+    read(os.path.join(results, "6_final.spef"))
+    if FALLBACK in read(os.path.join(logs, "6_report.log")):
+        raise ReportError("the final report timed global route estimates, not extracted wires")
+
+
 def router_violations(reports, logs):
     types = {}
     for line in read(os.path.join(reports, "5_route_drc.rpt")).splitlines():
@@ -181,6 +217,9 @@ def main():
         failing = {(corner, check): failing_endpoints(reports, corner, check)
                    for corner in CORNERS for check in CHECKS} if core_reset else {}
         tree = core_reset_tree(reports) if core_reset else None
+        extracted(os.path.join(flow, "results", "asap7", arguments.top, "base"), logs)
+        limits = {corner: limit_violations(reports, corner) for corner in CORNERS}
+        constraint_findings = setup_findings(reports)
         violations = router_violations(reports, logs)
         synthesized = synthesized_cells(os.path.join(arguments.build, "synth", f"{arguments.top}.v"))
         status, verdict = (None, "not run") if arguments.no_equivalence else equivalence(arguments.build)
@@ -243,6 +282,17 @@ def main():
             failing_lines.extend(f"    {slack:9.1f}  {endpoint}" for slack, endpoint in members)
         failing_lines.append("")
     lines.append("")
+    for corner in CORNERS:
+        counts = ", ".join(f"{kind} {len(found)} (worst {min(found)[0]:.1f} at {min(found)[1]})"
+                           for kind, found in sorted(limits[corner].items()))
+        lines.append(f"limit violations at {corner}: {counts if counts else 'none'}")
+        for kind, found in limits[corner].items():
+            failures.append(f"{len(found)} {kind} violations at {corner}")
+    lines.append(f"constraint check: {len(constraint_findings)} findings" if constraint_findings
+                 else "constraint check: no finding")
+    lines.extend(f"  {text}" for text in constraint_findings[:20])
+    if constraint_findings:
+        failures.append("constraint check findings")
     lines.append(f"router violations {sum(violations.values())}"
                  + "".join(f", {name} {count}" for name, count in sorted(violations.items())))
     lines.append(f"nets routed {values['nets_routed']:.0f}, unrouted {values['nets_unrouted']:.0f}")

@@ -16,7 +16,7 @@ CORE_RESET = True
 STALL_SHARE_LIMIT = 0.25
 
 # the timers and what each takes for clocks and wires
-OPENSTA = "OpenSTA, ideal clocks and reset nets, pin loads, no wires, preset and clear arcs on"
+OPENSTA = "OpenSTA, ideal clocks and reset nets, pin loads, no wires, preset and clear arcs, recovery and removal on"
 OPENSTA_DATA_PINS = "OpenSTA, ideal clocks, pin loads, no wires, preset and clear arcs off"
 GATESYN = "gatesyn report_checks at SS, ideal clocks, a wire load per sink scaled by the netlist area, no wire delay"
 ESTIMATE = "gatesyn layout estimate at SS (FLOW-040), placed wires, clock tree and port buffers"
@@ -124,6 +124,9 @@ def collect_corner(build, corner):
                  (match.groups() for match in parse(build, base + ".worst_data_pins", WORST))}
     if len(data_pins) != 2:
         raise ReportError(f"no setup or hold slack in {base}.worst_data_pins")
+    setup_findings = [line.strip() for line in read(build, base + ".check_setup").splitlines() if line.strip()]
+    if not setup_findings or setup_findings[-1] != "check_setup done":
+        raise ReportError(f"no closing line in {base}.check_setup")
     ideal = [match.groups() for match in parse(build, base + ".ideal_resets", IDEAL_RESET)]
     if not ideal:
         raise ReportError(f"no reset net taken as ideal in {base}.ideal_resets")
@@ -186,7 +189,7 @@ def collect_corner(build, corner):
         if len(stall) != 3:
             raise ReportError(f"no start, end or slack in {base}.stall.txt")
         stall["slack"] = float(stall["slack"])
-    return {"worst": worst, "data_pins": data_pins, "ideal": ideal, "reset": reset, "groups": {"setup": groups[0], "hold": groups[1]}, "failing": failing, "cells": cells,
+    return {"setup_findings": setup_findings[:-1], "worst": worst, "data_pins": data_pins, "ideal": ideal, "reset": reset, "groups": {"setup": groups[0], "hold": groups[1]}, "failing": failing, "cells": cells,
             "period": period, "gates": gates, "strays": strays, "stall": stall,
             "stall_share": stall["slack"] / period if stall else None, "stall_text": stall_text,
             "group_paths": {kind: paths(build, f"{base}.groups.{kind}.json") for kind in ("setup", "hold")},
@@ -247,6 +250,11 @@ def write_report(top, synthesis, corners, out):
         out(f"{corner:<8}{before['worst slack max']:>10.1f}"
             f"{worst['worst slack max'] - before['worst slack max']:>+10.1f}"
             f"{before['worst slack min']:>10.1f}{worst['worst slack min'] - before['worst slack min']:>+10.1f}\n")
+
+    out("\n== constraint check (check_setup: unclocked registers, ports without delays, unconstrained endpoints)\n")
+    for corner in CORNERS:
+        findings = corners[corner]["setup_findings"]
+        out("".join(f"{corner} {line}\n" for line in findings) if findings else f"{corner} none\n")
 
     out("\n== reset nets taken as ideal (driver, cell, loads)\n")
     out("".join(f"{pin} {cell} {loads}\n" for pin, cell, loads in slow["ideal"]))
@@ -310,6 +318,7 @@ def main():
 
     failed = [f"{corner} {kind}" for corner in CORNERS for kind, delay in (("setup", "max"), ("hold", "min"))
               if corners[corner]["worst"][f"worst slack {delay}"] < 0]
+    failed += [f"{corner} check_setup" for corner in CORNERS if corners[corner]["setup_findings"]]
     if synthesis["worst"] < 0:
         failed.append("gatesyn report_checks setup")
     for corner in CORNERS if CORE_RESET else ():

@@ -14,6 +14,13 @@ read_verilog $::env(SYNTH_NETLIST)
 link_design $top
 read_sdc $::env(SYNTH_SDC)
 
+# unclocked registers, ports without delays and unconstrained endpoints, one
+# line each, so that the report fails on anything but the closing line
+check_setup -verbose > $report_base.check_setup
+set check_file [open $report_base.check_setup a]
+puts $check_file "check_setup done"
+close $check_file
+
 # The reset trees are unbuffered before placement and each drives thousands of
 # pins, so recovery and removal are left to the layout timing.
 set sta_recovery_removal_checks_enabled 0
@@ -24,7 +31,7 @@ report_worst_slack -min -digits 1 >> $report_base.worst_data_pins
 
 # The preset and clear arcs, with their two false paths, are set by the script
 # that the layout runs in its repairs and final report. Recovery and removal
-# stay off here, because the reset trees are not buffered yet.
+# stay off until the unbuffered tree drivers below are made ideal.
 source syn/pnr/reset_arcs.tcl
 set sta_recovery_removal_checks_enabled 0
 
@@ -44,6 +51,10 @@ foreach cell [get_cells -quiet u_*reset_sync*] {
   }
 }
 close $ideal
+
+# With the tree drivers ideal, release is timed from the synchronizer as a clock
+# would be, so recovery and removal are checked from here on.
+set sta_recovery_removal_checks_enabled 1
 
 # whole design
 report_worst_slack -max -digits 1 > $report_base.worst
