@@ -29,3 +29,6 @@ include tools/pnr.mk
 
 # full-size synthesis and timing of the temporal denoiser
 include tools/tnr_synth.mk
+
+# the denoiser's netlist in simulation, and from unknown registers through reset
+include tools/tnr_netlist.mk
