@@ -38,12 +38,15 @@ pnr_synth_environment = \
 
 .PHONY: pnr pnr_block pnr_netlist pnr_layout pnr_reference pnr_eqcheck
 
-# Each block runs in a make of its own, so that a failed core layout or check
-# still lets the denoiser run, and the target fails if either block does.
+# Each block's layout and each block's netlist simulation runs in a make of its
+# own, so that one failure still lets the rest run, and the target fails if any
+# of them does.
 pnr:
 	@failed=; \
 	$(MAKE) --no-print-directory pnr_block || failed="$$failed $(TOP)"; \
 	$(MAKE) --no-print-directory tnr-pnr || failed="$$failed $(TNR_TOP)"; \
+	$(MAKE) --no-print-directory netlist-sim || failed="$$failed netlist-sim"; \
+	$(MAKE) --no-print-directory tnr-netlist-sim || failed="$$failed tnr-netlist-sim"; \
 	if [ -n "$$failed" ]; then echo "pnr failed:$$failed"; exit 1; fi
 
 pnr_block: pnr_layout pnr_eqcheck
