@@ -19,6 +19,38 @@ the final ``LINE_CYCLES`` against the model and the pixels against the NumPy and
 also started from unknown register values and must leave reset with every valid, ready and interrupt output
 known. ``make netlist-sim`` runs both outside CI, as ``tools/README.rst`` describes.
 
+The temporal denoiser's synthesized full-size netlist (``MAX_LINE=4096``, ``RANGE_Y=4``) is checked in the same
+two ways. Its top-level harness in ``dv/tnr/tb`` drives and reads the ports alone, so it is built around the
+netlist unchanged, only without the bound checkers. It runs ``moving_object`` with seed 1, six frames of 192 by
+32 pixels in which a textured object moves over a noisy background, with random gaps on ``s_axis``, random
+backpressure on ``m_axis`` and random read latency and ready on ``m_axi``. The test is short, stalls all three
+streams and blends every frame after the first, so real video passes through every unit. It passes only when
+every output beat, every reference and motion field beat left in memory, the reads of each frame and the final
+status registers match the reference model.
+
+The denoiser's X-start testbench (``dv/netlist/fbd_tnr_xstart_tb.sv``) keeps ``rst_n`` high at time 0 and
+samples the control outputs listed below while every register is still unknown. It fails if none of them is
+unknown there, because the run would then not have started from X. It then holds ``rst_n`` low for 16 cycles
+with the inputs idle and fails if any of these outputs is unknown in any of the 256 cycles after the release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Control outputs checked
+   * - input stream
+     - ``s_axis_tready``
+   * - output stream
+     - ``m_axis_tvalid``
+   * - AXI4 master
+     - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``
+   * - AXI4-Lite slave
+     - ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid``
+   * - interrupt
+     - ``irq``
+
+``make tnr-netlist-sim`` runs both outside CI.
+
 Every test runs from a random initial state (``+verilator+rand+reset+2`` with a per-test seed), with the bound
 checkers in ``dv/sva`` attached and assertions enabled, and under a cycle watchdog whose expiry fails the test.
 
@@ -314,7 +346,8 @@ high. ``python3 dv/mutants/run.py --jobs 2 --ids 47`` reported it killed: the ve
 and ``make synth``, ``make netlist-sim`` and ``make power`` run synthesis, timing, the netlist tests and power,
 all outside CI.
 ``make pnr``, also outside CI, lays out the smallest build and checks the routed netlist against the RTL with
-the equivalence checker.
+the equivalence checker. It also runs ``make netlist-sim`` and ``make tnr-netlist-sim``, and fails if either
+netlist simulation fails.
 
 Formal proofs
 -------------
