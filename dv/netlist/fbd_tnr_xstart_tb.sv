@@ -75,39 +75,38 @@ module fbd_tnr_xstart_tb;
   logic                        irq;
 
   logic [ CONTROL_OUTPUTS-1:0] control_outputs;
-  int unsigned                 failures;
 
   fbd_tnr_top u_dut (.*);
 
   // idle inputs
-  assign test_mode      = 1'b0;
-  assign s_axis_tvalid  = 1'b0;
-  assign s_axis_tdata   = '0;
-  assign s_axis_tlast   = 1'b0;
-  assign s_axis_tuser   = 1'b0;
-  assign m_axis_tready  = 1'b1;
-  assign m_axi_awready  = 1'b0;
-  assign m_axi_wready   = 1'b0;
-  assign m_axi_bid      = '0;
-  assign m_axi_bresp    = '0;
-  assign m_axi_bvalid   = 1'b0;
-  assign m_axi_arready  = 1'b0;
-  assign m_axi_rid      = '0;
-  assign m_axi_rdata    = '0;
-  assign m_axi_rresp    = '0;
-  assign m_axi_rlast    = 1'b0;
-  assign m_axi_rvalid   = 1'b0;
-  assign s_axil_awaddr  = '0;
-  assign s_axil_awprot  = '0;
-  assign s_axil_awvalid = 1'b0;
-  assign s_axil_wdata   = '0;
-  assign s_axil_wstrb   = '0;
-  assign s_axil_wvalid  = 1'b0;
-  assign s_axil_bready  = 1'b1;
-  assign s_axil_araddr  = '0;
-  assign s_axil_arprot  = '0;
-  assign s_axil_arvalid = 1'b0;
-  assign s_axil_rready  = 1'b1;
+  assign test_mode           = 1'b0;
+  assign s_axis_tvalid       = 1'b0;
+  assign s_axis_tdata        = '0;
+  assign s_axis_tlast        = 1'b0;
+  assign s_axis_tuser        = 1'b0;
+  assign m_axis_tready       = 1'b1;
+  assign m_axi_awready       = 1'b0;
+  assign m_axi_wready        = 1'b0;
+  assign m_axi_bid           = '0;
+  assign m_axi_bresp         = '0;
+  assign m_axi_bvalid        = 1'b0;
+  assign m_axi_arready       = 1'b0;
+  assign m_axi_rid           = '0;
+  assign m_axi_rdata         = '0;
+  assign m_axi_rresp         = '0;
+  assign m_axi_rlast         = 1'b0;
+  assign m_axi_rvalid        = 1'b0;
+  assign s_axil_awaddr       = '0;
+  assign s_axil_awprot       = '0;
+  assign s_axil_awvalid      = 1'b0;
+  assign s_axil_wdata        = '0;
+  assign s_axil_wstrb        = '0;
+  assign s_axil_wvalid       = 1'b0;
+  assign s_axil_bready       = 1'b1;
+  assign s_axil_araddr       = '0;
+  assign s_axil_arprot       = '0;
+  assign s_axil_arvalid      = 1'b0;
+  assign s_axil_rready       = 1'b1;
 
   // handshakes and interrupt
   assign control_outputs[0]  = s_axis_tready;
@@ -151,6 +150,7 @@ module fbd_tnr_xstart_tb;
   initial begin
     string unknown_names;
     int unsigned unknown_at_start;
+    int unsigned failures;
 
     failures = 0;
     rst_n = 1'b1;
@@ -179,7 +179,8 @@ module fbd_tnr_xstart_tb;
       @(negedge clk);
       for (int unsigned index = 0; index < CONTROL_OUTPUTS; index++) begin
         if ($isunknown(control_outputs[index])) begin
-          $error("%s is unknown in cycle %0d after the release of rst_n", control_name(index), cycle);
+          $error("%s is unknown in cycle %0d after the release of rst_n", control_name(index),
+                 cycle);
           failures++;
         end
       end
