@@ -25,7 +25,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 5 5
 
 # the machine is shared with other jobs
 export NUM_CORES := $(shell cores=$$(nproc); echo $$((cores < 4 ? cores : 4)))
@@ -39,6 +39,9 @@ export PRE_RESIZE_TCL = $(PNR_CONFIG_DIR)/data_pins_only.tcl
 # trees are buffered, so that the repairs there size the core reset assertion.
 export PRE_CTS_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
+
+# limits repaired again on extracted wires after detailed routing
+export POST_DETAIL_ROUTE_TCL = $(PNR_CONFIG_DIR)/routed_repair.tcl
 
 # Hold is repaired with 30 ps to spare, because extraction after detailed
 # routing put paths from macro outputs up to 24 ps below the global route estimate.
