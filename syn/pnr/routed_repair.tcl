@@ -28,5 +28,7 @@ for {set round 1} {$round <= 3} {incr round} {
   repair_design -slew_margin 10 -cap_margin 10 -verbose
   detailed_placement
   global_route -end_incremental
+
+  # options of the step's own route
   detailed_route {*}$::all_args
 }
