@@ -31,9 +31,15 @@ by ``system_rst_n`` and learns of the core and DMA soft resets through ``host_dm
 FIFO of ``fbd_stream_out`` use ``core_rst_n``. ``fbd_host`` and the output register of ``fbd_stream_out`` use
 ``system_rst_n``.
 
-Each synchronizer also drives ``rst_n_data``, a kept copy of its last stage. ``fbd_host`` and
+Each synchronizer also drives ``rst_n_data``, a separate copy of its last stage. ``fbd_host`` and
 ``host_dmem_core_reset`` read the core reset as data from that copy (``core_rst_n_data``), because ``core_rst_n``
 drives the reset pins of the whole core domain and is not buffered before placement.
+
+Every flop of the reset network (the synchronizer stages, their copies and the request register) is an
+``fbd_reset_flop``. Its synthesis view is the kit's asynchronous flip-flop ``DFFASRHQNx1_ASAP7_75t_R`` placed by
+hand with an inverter behind its ``QN`` output. An inferred register would store the complement of its RTL value
+in that cell, and the equivalence checker finds no partner in the reference for a register that drives reset
+pins. The hand-placed cell stands in the reference and the netlist alike.
 
 Pipeline stages
 ---------------

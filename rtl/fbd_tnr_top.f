@@ -4,6 +4,7 @@ rtl/common/fbd_clock_gate.sv
 rtl/common/fbd_fifo.sv
 rtl/common/fbd_ram_1r1w.sv
 rtl/common/fbd_ram_sp.sv
+rtl/common/fbd_reset_flop.sv
 rtl/common/fbd_reset_sync.sv
 rtl/host/fbd_axil_slave.sv
 rtl/tnr/fbd_tnr_input.sv

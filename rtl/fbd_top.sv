@@ -84,6 +84,7 @@ module fbd_top
   logic system_rst_n;
   logic core_rst_n;
   logic core_rst_n_data;
+  logic core_reset_request_n;
   logic core_reset_request_n_q;
   logic core_dmem_idle_q;
 
@@ -233,16 +234,24 @@ module fbd_top
   );
 
   // The core leaves its soft reset only once the data memory holds nothing of it.
-  // The request is registered so that the synchronizer's reset pin sees a flop and no gate.
   always_ff @(posedge clk or negedge system_rst_n) begin
     if (!system_rst_n) begin
       core_dmem_idle_q <= 1'b1;
-      core_reset_request_n_q <= 1'b0;
     end else begin
       core_dmem_idle_q <= dmem_host_core_idle;
-      core_reset_request_n_q <= !host_core_reset && (core_rst_n_data || core_dmem_idle_q);
     end
   end
+
+  assign core_reset_request_n = !host_core_reset && (core_rst_n_data || core_dmem_idle_q);
+
+  // The request is registered so that the synchronizer's reset pin sees a flop and no gate. That flop
+  // drives reset pins, so it is the reset wrapper's cell like the synchronizer stages.
+  fbd_reset_flop u_core_reset_request (
+      .clk  (clk),
+      .rst_n(system_rst_n),
+      .d    (core_reset_request_n),
+      .q    (core_reset_request_n_q)
+  );
 
   // The request is already a register of this clock, so one stage is enough to drive the reset pins. A second
   // stage would release the core a cycle later, too late for a host write to instruction memory in the first

@@ -8,6 +8,6 @@ lint_off -rule SYNCASYNCNET -file "*dv/sva/*_checker.sv"
 // pixel slot, dma) and encodings used only by software and the testbench
 lint_off -rule UNUSEDPARAM -file "*rtl/fbd_pkg.sv"
 
-// the synchronizer's last stage is shifted as data inside the wrapper and drives
-// the asynchronous resets of the block, which is the purpose of the wrapper
-lint_off -rule SYNCASYNCNET -file "*rtl/common/fbd_reset_sync.sv"
+// a reset flop loads its input as data and drives the asynchronous resets of
+// the block, which is the purpose of the wrapper
+lint_off -rule SYNCASYNCNET -file "*rtl/common/fbd_reset_flop.sv"

@@ -1,4 +1,4 @@
-// ports of the asap7 macros and clock gate, for tools that read the synthesis view without the Liberty files
+// ports of the asap7 macros, clock gate and asynchronous flip-flop, for tools that read the synthesis view without the Liberty files
 
 (* blackbox *)
 module fakeram7_256x256 (
@@ -111,5 +111,15 @@ module ICGx1_ASAP7_75t_R (
     input  logic ENA,
     input  logic SE,
     output logic GCLK
+);
+endmodule
+
+(* blackbox *)
+module DFFASRHQNx1_ASAP7_75t_R (
+    input  logic CLK,
+    input  logic D,
+    input  logic RESETN,
+    input  logic SETN,
+    output logic QN
 );
 endmodule

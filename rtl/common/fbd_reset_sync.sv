@@ -9,24 +9,27 @@ module fbd_reset_sync #(
 
   logic [STAGES:0] stage_q;
 
-  // The output drives the reset pins of a whole domain and is not buffered
-  // before placement. Logic that reads the reset as data takes this copy of
-  // the last stage instead, which synthesis must not merge back.
-  (* keep *) logic data_q;
-
   assign stage_q[0] = 1'b1;
 
-  always_ff @(posedge clk or negedge rst_n_in) begin
-    if (!rst_n_in) begin
-      stage_q[STAGES:1] <= '0;
-      data_q <= 1'b0;
-    end else begin
-      stage_q[STAGES:1] <= stage_q[STAGES-1:0];
-      data_q <= stage_q[STAGES-1];
-    end
+  for (genvar stage = 1; stage <= STAGES; stage++) begin : g_stage
+    fbd_reset_flop u_flop (
+        .clk  (clk),
+        .rst_n(rst_n_in),
+        .d    (stage_q[stage-1]),
+        .q    (stage_q[stage])
+    );
   end
 
-  assign rst_n_out  = stage_q[STAGES];
-  assign rst_n_data = data_q;
+  // The output drives the reset pins of a whole domain and is not buffered
+  // before placement. Logic that reads the reset as data takes this copy of
+  // the last stage instead.
+  fbd_reset_flop u_data_flop (
+      .clk  (clk),
+      .rst_n(rst_n_in),
+      .d    (stage_q[STAGES-1]),
+      .q    (rst_n_data)
+  );
+
+  assign rst_n_out = stage_q[STAGES];
 
 endmodule

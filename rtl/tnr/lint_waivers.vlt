@@ -8,9 +8,9 @@ lint_off -rule SYNCASYNCNET -file "*dv/sva/*_checker.sv"
 // constants have no reader in this block
 lint_off -rule UNUSEDPARAM -file "*rtl/fbd_pkg.sv"
 
-// the synchronizer's last stage is shifted as data inside the wrapper and drives
-// the asynchronous resets of the block, which is the purpose of the wrapper
-lint_off -rule SYNCASYNCNET -file "*rtl/common/fbd_reset_sync.sv"
+// a reset flop loads its input as data and drives the asynchronous resets of
+// the block, which is the purpose of the wrapper
+lint_off -rule SYNCASYNCNET -file "*rtl/common/fbd_reset_flop.sv"
 
 // the update table is the package function update_vector, indexed by four bits,
 // and the constant only names its size

@@ -1,5 +1,5 @@
 # core reset assertion, from the request register through the synchronizer's clear arc
-set reset_request [get_cells -quiet core_reset_request_n_q*]
+set reset_request [get_cells -quiet u_core_reset_request*]
 set register_outputs [lmap pin [all_registers -output_pins] {get_full_name $pin}]
 set reset_sync_outputs {}
 foreach pin [get_pins -quiet -of_objects [get_cells -quiet u_core_reset_sync*] -filter "direction == output"] {
