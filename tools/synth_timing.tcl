@@ -76,7 +76,7 @@ if {[llength $stall_pins] > 0} {
 }
 
 # core reset assertion, from the request register through the synchronizer's clear arc
-set reset_request [get_cells -quiet core_reset_request_n_q*]
+set reset_request [get_cells -quiet u_core_reset_request*]
 set reset_sync_outputs [get_pins -quiet -of_objects [get_cells -quiet u_core_reset_sync*] -filter "direction == output"]
 if {[llength $reset_request] > 0 && [llength $reset_sync_outputs] > 0} {
   foreach {delay check} {max setup min hold} {
