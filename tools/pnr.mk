@@ -36,7 +36,7 @@ pnr_synth_environment = \
 	SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
 	SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)'
 
-.PHONY: pnr pnr_block pnr_netlist pnr_layout pnr_reference pnr_eqcheck
+.PHONY: pnr pnr_block pnr_netlist pnr_layout pnr_reference pnr_reset_flop pnr_eqcheck
 
 # Each block's layout and each block's netlist simulation runs in a make of its
 # own, so that one failure still lets the rest run, and the target fails if any
@@ -90,10 +90,47 @@ pnr_empty :=
 pnr_space := $(pnr_empty) $(pnr_empty)
 pnr_quoted_libs = $(subst $(pnr_space),$(comma)$(pnr_space),$(foreach library,$(pnr_eqcheck_libs),'$(library)'))
 
+# The reset flop's synthesis view is a library cell placed by hand, which both
+# sides of the block's check hold. Its simulation view (SYNTHESIS undefined) is
+# proved equal to a netlist of that cell here, and the greps make sure that the
+# reference is the inferred register and the netlist the cell.
+pnr_reset_flop_dir = $(pnr_root)/reset_flop
+pnr_reset_flop_libs = $(call asap7_cell_libs,SS)
+pnr_reset_flop_quoted_libs = $(subst $(pnr_space),$(comma)$(pnr_space),$(foreach library,$(pnr_reset_flop_libs),'$(library)'))
+
+pnr_reset_flop:
+	@rm -rf $(pnr_reset_flop_dir)
+	@mkdir -p $(pnr_reset_flop_dir)/in
+	$(GATESYN) ref --top fbd_reset_flop -U SYNTHESIS $(addprefix --lib ,$(pnr_reset_flop_libs)) \
+		-o $(pnr_reset_flop_dir)/in/ref.v rtl/common/fbd_reset_flop.sv > $(pnr_reset_flop_dir)/ref.log 2>&1 \
+		|| { tail -20 $(pnr_reset_flop_dir)/ref.log; exit 1; }
+	$(GATESYN) --top fbd_reset_flop $(addprefix --lib ,$(pnr_reset_flop_libs)) \
+		$(foreach pattern,$(SYNTH_DONT_USE),--dont-use '$(pattern)') --same-polarity \
+		-o $(pnr_reset_flop_dir)/in/net.v rtl/common/fbd_reset_flop.sv > $(pnr_reset_flop_dir)/gatesyn.log 2>&1 \
+		|| { tail -20 $(pnr_reset_flop_dir)/gatesyn.log; exit 1; }
+	@grep -q 'adff' $(pnr_reset_flop_dir)/in/ref.v || { echo "no inferred register in the reset flop's reference"; exit 1; }
+	@grep -q 'DFFASRHQNx1_ASAP7_75t_R' $(pnr_reset_flop_dir)/in/net.v || { echo "no DFFASRHQNx1 in the reset flop's netlist"; exit 1; }
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: 'fbd_reset_flop'"; \
+	  echo "verilog_design2_top: 'fbd_reset_flop'"; \
+	  echo "liberty_files: [$(pnr_reset_flop_quoted_libs)]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "budget_wall_s: 600"; \
+	  echo "threads: 1"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eqcheck.log"; } > $(pnr_reset_flop_dir)/job.yaml
+	cd $(pnr_reset_flop_dir) && $(EQCHECK) --config job.yaml > run.log 2>&1 || { tail -5 run.log; exit 1; }
+	@grep "Verdict" $(pnr_reset_flop_dir)/run.log
+
 # eqcheck refuses a path through a symbolic link and inputs in its working
 # folder, so it runs in the real folder with its inputs in in/. The exit status
 # is kept for the report, which fails on anything but 0.
-pnr_eqcheck: pnr_layout pnr_reference
+pnr_eqcheck: pnr_layout pnr_reference pnr_reset_flop
 	rm -f $(PNR_BUILD)/eqcheck/status $(PNR_BUILD)/eqcheck/report.json $(PNR_BUILD)/eqcheck/eqcheck.log
 	cp $(pnr_results)/6_final.v $(PNR_BUILD)/eqcheck/in/routed.v
 	{ echo "input_paths:"; \
