@@ -385,5 +385,8 @@ one cycle ahead.
 
 Clock rows run whether or not the core stalls. Issue rows count issue cycles. ``down`` and ``up`` capture the
 replicated word in the issue cycle, form the pre-added pairs and products in the next and the rounded,
-shifted and saturated sum in the third. Pack and unpack register the interleaved vector in the issue cycle.
-Every datapath register is enabled only by an instruction in its stage, so an empty slot toggles none of them.
+shifted and saturated sum in the third. The rounding value ``R`` is decoded from the shift in the product cycle
+and registered beside the products. The sum cycle adds the products and ``R`` in a carry-save tree and one
+parallel-prefix adder, and clamps when bits 15 and up of the shifted sum are not all equal. Pack and unpack
+register the interleaved vector in the issue cycle. Every datapath register is enabled only by an instruction in
+its stage, so an empty slot toggles none of them.

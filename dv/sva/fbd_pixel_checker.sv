@@ -15,9 +15,12 @@ module fbd_pixel_checker
     localparam int DownIssueBits = 4 * LANES * LANE_BITS + 2 * DOWN_TAPS_HALF * LANE_BITS + $bits(
         chroma_down_t
     ) + VREG_INDEX_BITS,
-    localparam int DownProductBits = LANES * (DOWN_TAPS_HALF + 1) * (LANE_BITS + 9) + VREG_INDEX_BITS + 3,
+    localparam int DownRoundingBits = 7,
+    localparam int DownProductBits = LANES * (DOWN_TAPS_HALF + 1) * (LANE_BITS + 9) + VREG_INDEX_BITS + 3 +
+        DownRoundingBits,
     localparam int UpIssueBits = $bits(chroma_up_t) + 1 + VREG_INDEX_BITS,
-    localparam int UpProductBits = LANES / 2 * (3 * LANE_BITS + 18) + VREG_INDEX_BITS + 4,
+    localparam int UpRoundingBits = 15,
+    localparam int UpProductBits = LANES / 2 * (3 * LANE_BITS + 18) + VREG_INDEX_BITS + 4 + UpRoundingBits,
     localparam int UpFilterBits = (LANES + 1) * LANE_BITS,
     localparam int PackBits = LANES * LANE_BITS + VREG_INDEX_BITS
 ) (
@@ -45,6 +48,12 @@ module fbd_pixel_checker
     input logic [                     5:1] gamma_stage_valid,
     input logic [                     3:0] pixel_writers,
     input logic [                     3:0] chroma_pack_valid,
+    input logic                            down_sum_valid,
+    input logic [                     2:0] down_shift,
+    input logic [    DownRoundingBits-1:0] down_rounding,
+    input logic                            up_sum_valid,
+    input logic [                     3:0] up_shift,
+    input logic [      UpRoundingBits-1:0] up_rounding,
     input logic [        DatapathBits-1:0] datapath,
 
     input logic [           Gates-1:0]                   gate_enable,
@@ -97,6 +106,17 @@ module fbd_pixel_checker
 
   assert_write_unstalled :
   assert property (@(posedge clk) disable iff (!rst_n) pixel_vector_write |-> !scalar_core_stall);
+
+  // rounding registered beside its shift
+  assert_down_rounding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      down_sum_valid |-> down_rounding == ((down_shift == '0) ? '0 :
+      DownRoundingBits'(1) << (down_shift - 3'd1)));
+
+  assert_up_rounding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      up_sum_valid |-> up_rounding == ((up_shift == '0) ? '0 :
+      UpRoundingBits'(1) << (up_shift - 4'd1)));
 
   // idle slot
   assert_idle_datapath_stable :
@@ -277,6 +297,12 @@ bind fbd_pixel fbd_pixel_checker #(
       u_chroma_up.multiply_valid_q,
       u_chroma_up.sum_valid_q || pack_valid_q
     }),
+    .down_sum_valid(u_chroma_down.sum_valid_q),
+    .down_shift(u_chroma_down.shift_q),
+    .down_rounding(u_chroma_down.rounding_q),
+    .up_sum_valid(u_chroma_up.sum_valid_q),
+    .up_shift(u_chroma_up.shift_q),
+    .up_rounding(u_chroma_up.rounding_q),
     .datapath({
       u_gamma.operand_q,
       u_gamma.result_low_q,
@@ -339,12 +365,21 @@ bind fbd_pixel fbd_pixel_checker #(
       u_chroma_down.coefficients_q,
       u_chroma_down.multiply_vd_q
     }),
-    .down_product_group({u_chroma_down.product_q, u_chroma_down.sum_vd_q, u_chroma_down.shift_q}),
+    .down_product_group({
+      u_chroma_down.product_q,
+      u_chroma_down.sum_vd_q,
+      u_chroma_down.shift_q,
+      u_chroma_down.rounding_q
+    }),
     .up_issue_group({
       u_chroma_up.coefficients_q, u_chroma_up.multiply_component_q, u_chroma_up.multiply_vd_q
     }),
     .up_product_group({
-      u_chroma_up.even_q, u_chroma_up.product_q, u_chroma_up.sum_vd_q, u_chroma_up.shift_q
+      u_chroma_up.even_q,
+      u_chroma_up.product_q,
+      u_chroma_up.sum_vd_q,
+      u_chroma_up.shift_q,
+      u_chroma_up.rounding_q
     }),
     .up_filter_group({
       u_chroma_up.g_component[1].current_q,

@@ -26,7 +26,8 @@ module fbd_chroma_down
   localparam int Outputs = LANES / 2;
   localparam int CountBits = LINE_WIDTH_BITS + 1;
   localparam int ProductBits = LANE_BITS + 9;
-  localparam int SumBits = ProductBits + 3;
+  localparam int SumBits = CHROMA_SUM_BITS;
+  localparam int RoundingBits = 7;
 
   typedef logic signed [LANE_BITS-1:0] sample_t;
   typedef logic signed [ProductBits-1:0] product_t;
@@ -57,6 +58,8 @@ module fbd_chroma_down
   logic         [VREG_INDEX_BITS-1:0]                      multiply_vd_q;
   logic         [VREG_INDEX_BITS-1:0]                      sum_vd_q;
   logic         [                2:0]                      shift_q;
+  logic         [   RoundingBits-1:0]                      rounding_next;
+  logic         [   RoundingBits-1:0]                      rounding_q;
   product_t     [     Components-1:0][Outputs-1:0][Half:0] product_next;
   product_t     [     Components-1:0][Outputs-1:0][Half:0] product_q;
 
@@ -175,6 +178,9 @@ module fbd_chroma_down
     end
   end
 
+  assign rounding_next = (coefficients_q.shift == '0) ? '0 :
+      RoundingBits'(1) << (coefficients_q.shift - 3'd1);
+
   // product group
   assign multiply = advance && multiply_valid_q;
 
@@ -188,29 +194,40 @@ module fbd_chroma_down
   always_ff @(posedge product_clk) begin
     if (multiply) begin
       product_q <= product_next;
-      sum_vd_q  <= multiply_vd_q;
-      shift_q   <= coefficients_q.shift;
+      sum_vd_q <= multiply_vd_q;
+      shift_q <= coefficients_q.shift;
+      rounding_q <= rounding_next;
     end
   end
 
   // sum, round, shift and saturate; Cb and Cr of one pixel sit in adjacent lanes
   for (genvar output_index = 0; output_index < Outputs; output_index++) begin : g_sum
     for (genvar component = 0; component < Components; component++) begin : g_component
+      carry_save_t               first;
+      carry_save_t               second;
+      carry_save_t               partial;
       logic signed [SumBits-1:0] total;
       logic signed [SumBits-1:0] shifted;
-      logic signed [SumBits-1:0] rounding;
+      logic                      overflow;
 
-      assign rounding = (shift_q == '0) ? '0 : SumBits'(1) <<< (shift_q - 3'd1);
-      assign total = SumBits'(product_q[component][output_index][0]) +
-          SumBits'(product_q[component][output_index][1]) +
-          SumBits'(product_q[component][output_index][2]) +
-          SumBits'(product_q[component][output_index][3]) + rounding;
+      assign first = compress(
+          SumBits'(product_q[component][output_index][0]),
+          SumBits'(product_q[component][output_index][1]),
+          SumBits'(product_q[component][output_index][2])
+      );
+      assign second = compress(
+          first.sum, first.carry, SumBits'(product_q[component][output_index][3])
+      );
+      assign partial = compress(second.sum, second.carry, SumBits'(rounding_q));
+      assign total = prefix_add(partial);
       assign shifted = total >>> shift_q;
+      assign overflow = shifted[SumBits-1:LANE_BITS-1] != '0 &&
+          shifted[SumBits-1:LANE_BITS-1] != '1;
 
       always_comb begin
-        if (shifted > SumBits'(32767)) begin
+        if (overflow && !shifted[SumBits-1]) begin
           down_pixel_wdata[(2*output_index+component)*LANE_BITS+:LANE_BITS] = 16'h7fff;
-        end else if (shifted < -SumBits'(32768)) begin
+        end else if (overflow) begin
           down_pixel_wdata[(2*output_index+component)*LANE_BITS+:LANE_BITS] = 16'h8000;
         end else begin
           down_pixel_wdata[(2*output_index+component)*LANE_BITS+:LANE_BITS] =

@@ -25,7 +25,8 @@ module fbd_chroma_up
   localparam int Samples = LANES / 2;
   localparam int CountBits = LINE_WIDTH_BITS + 1;
   localparam int ProductBits = LANE_BITS + 9;
-  localparam int SumBits = ProductBits + 2;
+  localparam int SumBits = CHROMA_SUM_BITS;
+  localparam int RoundingBits = 15;
 
   typedef logic signed [LANE_BITS-1:0] sample_t;
   typedef logic signed [ProductBits-1:0] product_t;
@@ -56,6 +57,8 @@ module fbd_chroma_up
   logic       [VREG_INDEX_BITS-1:0]      multiply_vd_q;
   logic       [VREG_INDEX_BITS-1:0]      sum_vd_q;
   logic       [                3:0]      shift_q;
+  logic       [   RoundingBits-1:0]      rounding_next;
+  logic       [   RoundingBits-1:0]      rounding_q;
   sample_t    [        Samples-1:0]      even_next;
   product_t   [        Samples-1:0][1:0] product_next;
   sample_t    [        Samples-1:0]      even_q;
@@ -187,6 +190,9 @@ module fbd_chroma_up
     assign product_next[sample] = {outer_product, inner_product};
   end
 
+  assign rounding_next = (coefficients_q.shift == '0) ? '0 :
+      RoundingBits'(1) << (coefficients_q.shift - 4'd1);
+
   // product group
   assign multiply = advance && multiply_valid_q;
 
@@ -203,23 +209,29 @@ module fbd_chroma_up
       product_q <= product_next;
       sum_vd_q <= multiply_vd_q;
       shift_q <= coefficients_q.shift;
+      rounding_q <= rounding_next;
     end
   end
 
+  // sum, round, shift and clamp
   for (genvar sample = 0; sample < Samples; sample ++) begin : g_sum
-    logic signed [SumBits-1:0] rounding;
+    carry_save_t               partial;
     logic signed [SumBits-1:0] total;
     logic signed [SumBits-1:0] shifted;
+    logic                      overflow;
 
-    assign rounding = (shift_q == '0) ? '0 : SumBits'(1) <<< (shift_q - 4'd1);
-    assign total = SumBits'(product_q[sample][0]) + SumBits'(product_q[sample][1]) + rounding;
+    assign partial = compress(
+        SumBits'(product_q[sample][0]), SumBits'(product_q[sample][1]), SumBits'(rounding_q)
+    );
+    assign total = prefix_add(partial);
     assign shifted = total >>> shift_q;
+    assign overflow = shifted[SumBits-1:LANE_BITS-1] != '0 && shifted[SumBits-1:LANE_BITS-1] != '1;
     assign up_pixel_wdata[2*sample*LANE_BITS+:LANE_BITS] = even_q[sample];
 
     always_comb begin
-      if (shifted > SumBits'(32767)) begin
+      if (overflow && !shifted[SumBits-1]) begin
         up_pixel_wdata[(2*sample+1)*LANE_BITS+:LANE_BITS] = 16'h7fff;
-      end else if (shifted < -SumBits'(32768)) begin
+      end else if (overflow) begin
         up_pixel_wdata[(2*sample+1)*LANE_BITS+:LANE_BITS] = 16'h8000;
       end else begin
         up_pixel_wdata[(2*sample+1)*LANE_BITS+:LANE_BITS] = shifted[LANE_BITS-1:0];

@@ -16,6 +16,14 @@ package fbd_pixel_pkg;
   // chroma filters
   localparam int unsigned DOWN_TAPS_HALF = 3;
   localparam int unsigned LINE_WIDTH_BITS = 14;
+  localparam int unsigned CHROMA_SUM_BITS = LANE_BITS + 12;
+
+  typedef logic [CHROMA_SUM_BITS-1:0] chroma_sum_t;
+
+  typedef struct packed {
+    chroma_sum_t sum;
+    chroma_sum_t carry;
+  } carry_save_t;
 
   // table row: slope in the high half, base in the low half
   typedef struct packed {
@@ -38,5 +46,38 @@ package fbd_pixel_pkg;
     logic signed [7:0] u1;
     logic signed [7:0] u0;
   } chroma_up_t;
+
+  // 3:2 compressor
+  function automatic carry_save_t compress(input chroma_sum_t first, input chroma_sum_t second,
+                                           input chroma_sum_t third);
+    carry_save_t result;
+
+    result.sum   = first ^ second ^ third;
+    result.carry = ((first & second) | (first & third) | (second & third)) << 1;
+    return result;
+  endfunction
+
+  // The chroma sums resolve their carry-save pair with this parallel-prefix adder, because
+  // synthesis builds the + operator as a ripple of full adders, which does not fit ahead of the
+  // shift, the clamp and the vector register write.
+  function automatic chroma_sum_t prefix_add(input carry_save_t operands);
+    chroma_sum_t propagate;
+    chroma_sum_t group_propagate;
+    chroma_sum_t group_generate;
+
+    propagate = operands.sum ^ operands.carry;
+    group_propagate = propagate;
+    group_generate = operands.sum & operands.carry;
+
+    for (int level = 0; level < $clog2(CHROMA_SUM_BITS); level++) begin
+      for (int index = CHROMA_SUM_BITS - 1; index >= (1 << level); index--) begin
+        group_generate[index] = group_generate[index]
+            | (group_propagate[index] & group_generate[index-(1<<level)]);
+        group_propagate[index] = group_propagate[index] & group_propagate[index-(1<<level)];
+      end
+    end
+
+    return propagate ^ {group_generate[CHROMA_SUM_BITS-2:0], 1'b0};
+  endfunction
 
 endpackage
