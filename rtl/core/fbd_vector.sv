@@ -564,6 +564,9 @@ module fbd_vector
   end
 
   // port V, where a dot product write outranks a vector alu write
+  //
+  // The address and data are selected by the stage valid bit without the stall, which keeps
+  // the stall off the 512-bit select. They only matter when port_v_write is set.
   logic alu_write_1;
   logic dot_write_4;
 
@@ -572,7 +575,7 @@ module fbd_vector
 
   always_comb begin
     port_v_write = alu_write_1 || dot_write_4;
-    if (dot_write_4) begin
+    if (write_valid_4_q) begin
       port_v_waddr = round_control_4_q.vd;
       port_v_wdata = dot_result_4;
     end else begin
