@@ -199,9 +199,13 @@ An out-of-range bundle is decoded like any other, and the range fault then clear
 Register reads and immediates take the fetched bits, which keeps the fault off the register write-back path,
 and nothing read for a cleared bundle is kept. The register file selects its write data by port B, because the
 enable of port A depends on the address checks and settles late in E. The two ports never name one register
-in the same cycle, because the write scoreboard faults that case. The ``csrw`` write and the fetch redirect are
-qualified by the issue alone and not by the scalar slot's faults, which keeps the address checks off both paths.
-This is exact, because ``csrw``, branches and loops never raise a scalar fault.
+in the same cycle, because the write scoreboard faults that case. The fetch redirect is qualified by the issue
+alone and not by the scalar slot's faults, which keeps the address checks off its path. The ``csrw`` write is
+qualified only by an eligible bundle (valid, running and not halted by the host) and the absence of a bound
+violation, and a ``pop`` by those, its own ready and the write scoreboard, which also keeps the other stalls off
+both. This is exact, because ``csrw``,
+branches and loops never raise a scalar fault, a ``csrw`` never stalls, and a ``pop`` stalls only on its own
+ready and faults only on a write conflict.
 
 Every add and compare between the register read and a write in E is a parallel-prefix adder, because a ripple
 of full adders does not fit the cycle after the read. The ALU shares one adder between add, subtract,

@@ -367,9 +367,14 @@ module fbd_scalar
   end
 
   // port l
+  //
+  // pop_go_e spells out scalar_go_e for a pop, which keeps the other stream stalls, the port
+  // stall and the address checks off the port L write. It is the same condition, because the
+  // decode sets only one of pop, push, wfl, wff, adv and mem, and a pop is never illegal.
   logic pop_go_e;
 
-  assign pop_go_e = scalar_go_e && scalar_decode_e.pop;
+  assign pop_go_e = eligible_e && scalar_decode_e.pop && stream_in_scalar_pop_ready && !port_bound
+      && !scalar_decode_e.illegal && !scalar_conflict_e;
   assign scalar_vector_lsu_write = pop_go_e || load_write_l;
   assign scalar_vector_lsu_waddr = pop_go_e ? bundle_e.scalar.rd : load_index_l;
   assign scalar_vector_lsu_wdata = pop_go_e ? stream_in_scalar_pop_data : load_data_l;
@@ -399,11 +404,12 @@ module fbd_scalar
 
   // control registers
   //
-  // The csrw write and the redirect below are qualified by issue_e rather than scalar_go_e, to keep
-  // the address checks off these paths. This is exact, because csrw, branches and loops never raise
-  // a scalar fault.
+  // The csrw write is qualified by eligible_e and the bound alone, and the redirect below by
+  // issue_e, to keep the address checks and the stalls off these paths. This is exact, because
+  // csrw, branches and loops never raise a scalar fault, and a csrw never stalls, since the
+  // decode sets no memory or stream operation beside it.
   assign scalar_host_csr_raddr = {bundle_e.scalar.imm[9:0], 2'b00};
-  assign scalar_host_csr_write = issue_e && scalar_decode_e.csrw;
+  assign scalar_host_csr_write = eligible_e && !port_bound && scalar_decode_e.csrw;
   assign scalar_host_csr_waddr = {bundle_e.scalar.imm[9:0], 2'b00};
   assign scalar_host_csr_wdata = ra_value_e;
 
