@@ -91,6 +91,10 @@ module fbd_gamma_tables
   assign tables_gamma_zero = zero_q[gamma_tables_read_bank];
 
   // table copies, one macro set per copy and bank
+  //
+  // The address is steered by the read, which is known early, rather than by the write, which
+  // waits for the shadow read check and would drive every address pin of the bank. A bank is never
+  // read and written in one cycle, and its address is not used while it is neither.
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     assign bank_read[bank]  = gamma_tables_read && (gamma_tables_read_bank == 1'(bank));
     assign bank_write[bank] = row_write && (shadow_bank == 1'(bank));
@@ -98,8 +102,8 @@ module fbd_gamma_tables
     for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
       logic [GAMMA_ADDR_BITS-1:0] address;
 
-      assign address = bank_write[bank] ? host_pixel_gamma_address[GAMMA_ADDR_BITS-1:0] :
-          gamma_tables_read_address[copy];
+      assign address = bank_read[bank] ? gamma_tables_read_address[copy] :
+          host_pixel_gamma_address[GAMMA_ADDR_BITS-1:0];
 
       fbd_ram_sp #(
           .DEPTH(TableDepth),
