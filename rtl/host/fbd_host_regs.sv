@@ -211,32 +211,6 @@ module fbd_host_regs
     endcase
   endfunction
 
-  function automatic coef_set_t coef_update(input coef_set_t set, input int word,
-                                            input logic [AXIL_DATA_BITS-1:0] data);
-    coef_set_t result;
-    result = set;
-    unique case (word)
-      0: begin
-        result.c0 = data[11:0];
-        result.c1 = data[27:16];
-      end
-      1: begin
-        result.c2 = data[11:0];
-        result.c3 = data[27:16];
-      end
-      2: begin
-        result.c4 = data[11:0];
-        result.shift = data[20:16];
-      end
-      3: result.bias = data;
-      default: begin
-        result.sat_lo = data[15:0];
-        result.sat_hi = data[31:16];
-      end
-    endcase
-    return result;
-  endfunction
-
   // one read view serves the host and the core, except that the core reads
   // the live upper cycle count and the host the value its CYCLE_LO read latched
   function automatic register_read_t read_register(
@@ -619,34 +593,47 @@ module fbd_host_regs
       scalar_host_csr_wdata[0] : write_data_q[0];
 
   // coefficient sets
+  //
+  // Each word has its own enable and data select, decoded from the offsets of this cycle, so that
+  // the core's late csrw write reaches only the fields of the word it names.
   for (genvar set = 0; set < COEF_SETS; set++) begin : g_coef
-    coef_set_t coef_next;
-    logic      coef_write;
+    logic [CoefWords-1:0]                     core_write;
+    logic [CoefWords-1:0]                     word_write;
+    logic [CoefWords-1:0][AXIL_DATA_BITS-1:0] word_value;
 
-    always_comb begin
-      coef_next  = coef_q[set];
-      coef_write = 1'b0;
-      for (int word = 0; word < CoefWords; word++) begin
-        if (host_write && host_word == 12'(int'(CSR_COEF_BASE) + set * COEF_SET_STRIDE + word * 4)) begin
-          coef_next = coef_update(coef_next, word, merge_bytes(coef_word(coef_q[set], 3'(word)),
-                                                               write_data_q, byte_mask));
-          coef_write = 1'b1;
-        end
-      end
-      for (int word = 0; word < CoefWords; word++) begin
-        if (scalar_host_csr_write &&
-            core_word == 12'(int'(CSR_COEF_BASE) + set * COEF_SET_STRIDE + word * 4)) begin
-          coef_next  = coef_update(coef_next, word, scalar_host_csr_wdata);
-          coef_write = 1'b1;
-        end
-      end
+    for (genvar word = 0; word < CoefWords; word++) begin : g_word
+      localparam logic [11:0] Offset = 12'(int'(CSR_COEF_BASE) + set * COEF_SET_STRIDE + word * 4);
+
+      assign core_write[word] = scalar_host_csr_write && core_word == Offset;
+      assign word_write[word] = core_write[word] || (host_write && host_word == Offset);
+      assign word_value[word] = core_write[word] ? scalar_host_csr_wdata : merge_bytes(
+          coef_word(coef_q[set], 3'(word)), write_data_q, byte_mask
+      );
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         coef_q[set] <= '0;
-      end else if (coef_write) begin
-        coef_q[set] <= coef_next;
+      end else begin
+        if (word_write[0]) begin
+          coef_q[set].c0 <= word_value[0][11:0];
+          coef_q[set].c1 <= word_value[0][27:16];
+        end
+        if (word_write[1]) begin
+          coef_q[set].c2 <= word_value[1][11:0];
+          coef_q[set].c3 <= word_value[1][27:16];
+        end
+        if (word_write[2]) begin
+          coef_q[set].c4 <= word_value[2][11:0];
+          coef_q[set].shift <= word_value[2][20:16];
+        end
+        if (word_write[3]) begin
+          coef_q[set].bias <= word_value[3];
+        end
+        if (word_write[4]) begin
+          coef_q[set].sat_lo <= word_value[4][15:0];
+          coef_q[set].sat_hi <= word_value[4][31:16];
+        end
       end
     end
 
