@@ -156,13 +156,17 @@ module fbd_scalar
   );
 
   // alu and branch
+  //
+  // The alu takes its controls from the fetched decode, like the register reads, to keep the range
+  // fault off the write-back path. Its result and the branch compare are only used by effects that
+  // the cleared decode turns off.
   logic [SREG_BITS-1:0] alu_result_e;
   logic                 branch_taken_e;
 
   fbd_scalar_alu u_alu (
-      .operation_e     (scalar_decode_e.alu_function),
-      .operand_select_e(scalar_decode_e.alu_operand),
-      .condition_e     (scalar_decode_e.branch_condition),
+      .operation_e     (fetched_scalar_decode_e.alu_function),
+      .operand_select_e(fetched_scalar_decode_e.alu_operand),
+      .condition_e     (fetched_scalar_decode_e.branch_condition),
       .ra_value_e      (ra_value_e),
       .rb_value_e      (rb_value_e),
       .imm_e           (fetch_scalar_bundle_e.scalar.imm),
