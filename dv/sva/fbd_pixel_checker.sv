@@ -14,47 +14,46 @@ module fbd_pixel_checker
     localparam int RowBits = GAMMA_COPIES * GAMMA_ROW_BITS,
     localparam int DownIssueBits = 4 * LANES * LANE_BITS + 2 * DOWN_TAPS_HALF * LANE_BITS + $bits(
         chroma_down_t
-    ) + VREG_INDEX_BITS,
-    localparam int DownRoundingBits = 7,
-    localparam int DownProductBits = LANES * (DOWN_TAPS_HALF + 1) * (LANE_BITS + 9) + VREG_INDEX_BITS + 3 +
-        DownRoundingBits,
-    localparam int UpIssueBits = $bits(chroma_up_t) + 1 + VREG_INDEX_BITS,
-    localparam int UpRoundingBits = 15,
-    localparam int UpProductBits = LANES / 2 * (3 * LANE_BITS + 18) + VREG_INDEX_BITS + 4 + UpRoundingBits,
+    ) + CHROMA_SUM_BITS + VREG_INDEX_BITS,
+    localparam int DownProductBits = LANES * $bits(carry_save_t) + VREG_INDEX_BITS + 3,
+    localparam int UpIssueBits = $bits(chroma_up_t) + CHROMA_SUM_BITS + 1 + VREG_INDEX_BITS,
+    localparam int UpProductBits = LANES / 2 * (LANE_BITS + $bits(
+        carry_save_t
+    )) + VREG_INDEX_BITS + 4,
     localparam int UpFilterBits = (LANES + 1) * LANE_BITS,
     localparam int PackBits = LANES * LANE_BITS + VREG_INDEX_BITS
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            test_mode,
-    input logic                            system_rst_n,
-    input logic                            scalar_core_stall,
-    input logic                            scalar_pixel_issue_e,
-    input logic                            scalar_pixel_pop_frame_start_e,
-    input logic                            pixel_scalar_busy,
-    input logic                            pixel_vector_write,
-    input logic                            host_pixel_gamma_write,
-    input logic [GAMMA_HOST_ADDR_BITS-1:0] host_pixel_gamma_address,
-    input logic [                    31:0] host_pixel_gamma_wdata,
-    input logic [           LANE_BITS-1:0] host_pixel_gamma_zero_wdata,
-    input logic                            pixel_host_gamma_ready,
-    input logic                            pixel_host_gamma_bank,
-    input logic                            gamma_swap,
-    input logic                            gamma_port_open,
-    input logic [                     1:0] gamma_bank_read,
-    input logic [                     1:0] gamma_bank_write,
-    input logic [              Halves-1:0] gamma_read_half,
-    input logic [              Halves-1:0] gamma_capture_half,
-    input logic [                     5:1] gamma_stage_valid,
-    input logic [                     3:0] pixel_writers,
-    input logic [                     3:0] chroma_pack_valid,
-    input logic                            down_sum_valid,
-    input logic [                     2:0] down_shift,
-    input logic [    DownRoundingBits-1:0] down_rounding,
-    input logic                            up_sum_valid,
-    input logic [                     3:0] up_shift,
-    input logic [      UpRoundingBits-1:0] up_rounding,
-    input logic [        DatapathBits-1:0] datapath,
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    test_mode,
+    input logic                                    system_rst_n,
+    input logic                                    scalar_core_stall,
+    input logic                                    scalar_pixel_issue_e,
+    input logic                                    scalar_pixel_pop_frame_start_e,
+    input logic                                    pixel_scalar_busy,
+    input logic                                    pixel_vector_write,
+    input logic                                    host_pixel_gamma_write,
+    input logic         [GAMMA_HOST_ADDR_BITS-1:0] host_pixel_gamma_address,
+    input logic         [                    31:0] host_pixel_gamma_wdata,
+    input logic         [           LANE_BITS-1:0] host_pixel_gamma_zero_wdata,
+    input logic                                    pixel_host_gamma_ready,
+    input logic                                    pixel_host_gamma_bank,
+    input logic                                    gamma_swap,
+    input logic                                    gamma_port_open,
+    input logic         [                     1:0] gamma_bank_read,
+    input logic         [                     1:0] gamma_bank_write,
+    input logic         [              Halves-1:0] gamma_read_half,
+    input logic         [              Halves-1:0] gamma_capture_half,
+    input logic         [                     5:1] gamma_stage_valid,
+    input logic         [                     3:0] pixel_writers,
+    input logic         [                     3:0] chroma_pack_valid,
+    input logic                                    down_multiply_valid,
+    input chroma_down_t                            down_coefficients,
+    input chroma_sum_t                             down_correction,
+    input logic                                    up_multiply_valid,
+    input chroma_up_t                              up_coefficients,
+    input chroma_sum_t                             up_correction,
+    input logic         [        DatapathBits-1:0] datapath,
 
     input logic [           Gates-1:0]                   gate_enable,
     input logic [           Gates-1:0]                   gate_clk,
@@ -107,16 +106,44 @@ module fbd_pixel_checker
   assert_write_unstalled :
   assert property (@(posedge clk) disable iff (!rst_n) pixel_vector_write |-> !scalar_core_stall);
 
-  // rounding registered beside its shift
-  assert_down_rounding :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      down_sum_valid |-> down_rounding == ((down_shift == '0) ? '0 :
-      DownRoundingBits'(1) << (down_shift - 3'd1)));
+  // The correction row is R plus, for every coefficient c of n bits, 2^(n-1) when c is negative
+  // less c read as unsigned times 2^16.
+  function automatic chroma_sum_t expected_correction(input int shift, input int coefficients[4],
+                                                      input int widths[4]);
+    longint total;
+    int     unsigned_value;
 
-  assert_up_rounding :
+    total = (shift == 0) ? 0 : longint'(1) << (shift - 1);
+    for (int index = 0; index < 4; index++) begin
+      unsigned_value = coefficients[index] & ((1 << widths[index]) - 1);
+      if (coefficients[index] < 0) begin
+        total += longint'(1) << (widths[index] - 1);
+      end
+      total -= longint'(unsigned_value) << 16;
+    end
+    return CHROMA_SUM_BITS'(total);
+  endfunction
+
+  assert_down_correction :
   assert property (@(posedge clk) disable iff (!rst_n)
-      up_sum_valid |-> up_rounding == ((up_shift == '0) ? '0 :
-      UpRoundingBits'(1) << (up_shift - 4'd1)));
+      down_multiply_valid |-> down_correction == expected_correction(
+      int'(down_coefficients.shift),
+      '{
+          int'(down_coefficients.c0),
+          int'(down_coefficients.c1),
+          int'(down_coefficients.c2),
+          int'(down_coefficients.c3)
+      },
+      '{8, 7, 7, 7}
+  ));
+
+  assert_up_correction :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      up_multiply_valid |-> up_correction == expected_correction(
+      int'(up_coefficients.shift),
+      '{int'(up_coefficients.u0), int'(up_coefficients.u1), 0, 0},
+      '{8, 8, 1, 1}
+  ));
 
   // idle slot
   assert_idle_datapath_stable :
@@ -297,12 +324,12 @@ bind fbd_pixel fbd_pixel_checker #(
       u_chroma_up.multiply_valid_q,
       u_chroma_up.sum_valid_q || pack_valid_q
     }),
-    .down_sum_valid(u_chroma_down.sum_valid_q),
-    .down_shift(u_chroma_down.shift_q),
-    .down_rounding(u_chroma_down.rounding_q),
-    .up_sum_valid(u_chroma_up.sum_valid_q),
-    .up_shift(u_chroma_up.shift_q),
-    .up_rounding(u_chroma_up.rounding_q),
+    .down_multiply_valid(u_chroma_down.multiply_valid_q),
+    .down_coefficients(u_chroma_down.coefficients_q),
+    .down_correction(u_chroma_down.correction_q),
+    .up_multiply_valid(u_chroma_up.multiply_valid_q),
+    .up_coefficients(u_chroma_up.coefficients_q),
+    .up_correction(u_chroma_up.correction_q),
     .datapath({
       u_gamma.operand_q,
       u_gamma.result_low_q,
@@ -363,23 +390,18 @@ bind fbd_pixel fbd_pixel_checker #(
       u_chroma_down.previous_q,
       u_chroma_down.tail_q,
       u_chroma_down.coefficients_q,
+      u_chroma_down.correction_q,
       u_chroma_down.multiply_vd_q
     }),
-    .down_product_group({
-      u_chroma_down.product_q,
-      u_chroma_down.sum_vd_q,
-      u_chroma_down.shift_q,
-      u_chroma_down.rounding_q
-    }),
+    .down_product_group({u_chroma_down.product_q, u_chroma_down.sum_vd_q, u_chroma_down.shift_q}),
     .up_issue_group({
-      u_chroma_up.coefficients_q, u_chroma_up.multiply_component_q, u_chroma_up.multiply_vd_q
+      u_chroma_up.coefficients_q,
+      u_chroma_up.correction_q,
+      u_chroma_up.multiply_component_q,
+      u_chroma_up.multiply_vd_q
     }),
     .up_product_group({
-      u_chroma_up.even_q,
-      u_chroma_up.product_q,
-      u_chroma_up.sum_vd_q,
-      u_chroma_up.shift_q,
-      u_chroma_up.rounding_q
+      u_chroma_up.even_q, u_chroma_up.product_q, u_chroma_up.sum_vd_q, u_chroma_up.shift_q
     }),
     .up_filter_group({
       u_chroma_up.g_component[1].current_q,

@@ -25,43 +25,40 @@ module fbd_chroma_down
   localparam int Half = DOWN_TAPS_HALF;
   localparam int Outputs = LANES / 2;
   localparam int CountBits = LINE_WIDTH_BITS + 1;
-  localparam int ProductBits = LANE_BITS + 9;
   localparam int SumBits = CHROMA_SUM_BITS;
-  localparam int RoundingBits = 7;
 
   typedef logic signed [LANE_BITS-1:0] sample_t;
-  typedef logic signed [ProductBits-1:0] product_t;
 
-  logic                                                    advance;
-  logic                                                    issue;
-  logic                                                    issue_clk;
-  logic                                                    multiply;
-  logic                                                    product_clk;
+  logic                                            advance;
+  logic                                            issue;
+  logic                                            issue_clk;
+  logic                                            multiply;
+  logic                                            product_clk;
 
   // line position
-  logic         [      CountBits-1:0]                      remaining_q;
-  logic         [      CountBits-1:0]                      remaining;
-  logic         [LINE_WIDTH_BITS-1:0]                      line_width;
+  logic         [      CountBits-1:0]              remaining_q;
+  logic         [      CountBits-1:0]              remaining;
+  logic         [LINE_WIDTH_BITS-1:0]              line_width;
 
   // filter state per component: the newest word, the word before it and the
   // last samples of the word before that
-  sample_t      [          LANES-1:0]                      incoming         [Components];
-  sample_t      [          LANES-1:0]                      replicated       [Components];
-  sample_t      [     Components-1:0][  LANES-1:0]         current_q;
-  sample_t      [     Components-1:0][  LANES-1:0]         previous_q;
-  sample_t      [     Components-1:0][   Half-1:0]         tail_q;
-  chroma_down_t                                            coefficients_q;
+  sample_t      [          LANES-1:0]              incoming         [Components];
+  sample_t      [          LANES-1:0]              replicated       [Components];
+  sample_t      [     Components-1:0][  LANES-1:0] current_q;
+  sample_t      [     Components-1:0][  LANES-1:0] previous_q;
+  sample_t      [     Components-1:0][   Half-1:0] tail_q;
+  chroma_down_t                                    coefficients_q;
+  chroma_sum_t                                     correction;
+  chroma_sum_t                                     correction_q;
 
   // stages
-  logic                                                    multiply_valid_q;
-  logic                                                    sum_valid_q;
-  logic         [VREG_INDEX_BITS-1:0]                      multiply_vd_q;
-  logic         [VREG_INDEX_BITS-1:0]                      sum_vd_q;
-  logic         [                2:0]                      shift_q;
-  logic         [   RoundingBits-1:0]                      rounding_next;
-  logic         [   RoundingBits-1:0]                      rounding_q;
-  product_t     [     Components-1:0][Outputs-1:0][Half:0] product_next;
-  product_t     [     Components-1:0][Outputs-1:0][Half:0] product_q;
+  logic                                            multiply_valid_q;
+  logic                                            sum_valid_q;
+  logic         [VREG_INDEX_BITS-1:0]              multiply_vd_q;
+  logic         [VREG_INDEX_BITS-1:0]              sum_vd_q;
+  logic         [                2:0]              shift_q;
+  carry_save_t  [     Components-1:0][Outputs-1:0] product_next;
+  carry_save_t  [     Components-1:0][Outputs-1:0] product_q;
 
   assign advance = !scalar_core_stall;
   assign issue   = pixel_down_issue_e && advance;
@@ -133,9 +130,29 @@ module fbd_chroma_down
     end
   end
 
+  // The rounding value R and the constants that complete the product rows depend on the
+  // coefficients and the shift alone, so they are summed ahead of the issue register.
+  always_comb begin
+    correction = (host_pixel_chroma_down.shift == '0) ? '0 :
+        SumBits'(1) << (host_pixel_chroma_down.shift - 3'd1);
+    correction += product_correction(
+        CHROMA_COEF_BITS'(host_pixel_chroma_down.c0), $bits(host_pixel_chroma_down.c0)
+    );
+    correction += product_correction(
+        CHROMA_COEF_BITS'(host_pixel_chroma_down.c1), $bits(host_pixel_chroma_down.c1)
+    );
+    correction += product_correction(
+        CHROMA_COEF_BITS'(host_pixel_chroma_down.c2), $bits(host_pixel_chroma_down.c2)
+    );
+    correction += product_correction(
+        CHROMA_COEF_BITS'(host_pixel_chroma_down.c3), $bits(host_pixel_chroma_down.c3)
+    );
+  end
+
   always_ff @(posedge issue_clk) begin
     if (issue) begin
       coefficients_q <= host_pixel_chroma_down;
+      correction_q   <= correction;
       multiply_vd_q  <= pixel_down_vd_e;
     end
   end
@@ -160,26 +177,39 @@ module fbd_chroma_down
     for (genvar output_index = 0; output_index < Outputs; output_index++) begin : g_output
       localparam int Centre = 2 * output_index + Half;
 
-      logic signed [LANE_BITS:0] pair[Half:1];
-      product_t product[Half:0];
+      logic signed   [LANE_BITS:0] pair        [Half:1];
+      product_rows_t               centre_rows;
+      product_rows_t               pair_rows   [Half:1];
+      chroma_rows_t                rows;
 
       for (genvar tap = 1; tap <= Half; tap++) begin : g_pair
         assign pair[tap] = (LANE_BITS + 1)'(line[Centre-tap]) + (LANE_BITS + 1)'(line[Centre+tap]);
       end
 
-      assign product[0] = ProductBits'(line[Centre]) * ProductBits'(coefficients_q.c0);
-      assign product[1] = ProductBits'(pair[1]) * ProductBits'(coefficients_q.c1);
-      assign product[2] = ProductBits'(pair[2]) * ProductBits'(coefficients_q.c2);
-      assign product[3] = ProductBits'(pair[3]) * ProductBits'(coefficients_q.c3);
-
-      assign product_next[component][output_index] = {
-        product[3], product[2], product[1], product[0]
+      // the products and the correction as one sum of rows, kept in carry-save form
+      assign centre_rows = product_rows(
+          coefficients_q.c0, $bits(coefficients_q.c0), (LANE_BITS + 1)'(line[Centre])
+      );
+      assign pair_rows[1] = product_rows(
+          CHROMA_COEF_BITS'(coefficients_q.c1), $bits(coefficients_q.c1), pair[1]
+      );
+      assign pair_rows[2] = product_rows(
+          CHROMA_COEF_BITS'(coefficients_q.c2), $bits(coefficients_q.c2), pair[2]
+      );
+      assign pair_rows[3] = product_rows(
+          CHROMA_COEF_BITS'(coefficients_q.c3), $bits(coefficients_q.c3), pair[3]
+      );
+      assign rows = {
+        (2 * SumBits)'(0),
+        correction_q,
+        pair_rows[3][6:0],
+        pair_rows[2][6:0],
+        pair_rows[1][6:0],
+        centre_rows
       };
+      assign product_next[component][output_index] = reduce_rows(rows);
     end
   end
-
-  assign rounding_next = (coefficients_q.shift == '0) ? '0 :
-      RoundingBits'(1) << (coefficients_q.shift - 3'd1);
 
   // product group
   assign multiply = advance && multiply_valid_q;
@@ -194,32 +224,19 @@ module fbd_chroma_down
   always_ff @(posedge product_clk) begin
     if (multiply) begin
       product_q <= product_next;
-      sum_vd_q <= multiply_vd_q;
-      shift_q <= coefficients_q.shift;
-      rounding_q <= rounding_next;
+      sum_vd_q  <= multiply_vd_q;
+      shift_q   <= coefficients_q.shift;
     end
   end
 
   // sum, round, shift and saturate; Cb and Cr of one pixel sit in adjacent lanes
   for (genvar output_index = 0; output_index < Outputs; output_index++) begin : g_sum
     for (genvar component = 0; component < Components; component++) begin : g_component
-      carry_save_t               first;
-      carry_save_t               second;
-      carry_save_t               partial;
       logic signed [SumBits-1:0] total;
       logic signed [SumBits-1:0] shifted;
       logic                      overflow;
 
-      assign first = compress(
-          SumBits'(product_q[component][output_index][0]),
-          SumBits'(product_q[component][output_index][1]),
-          SumBits'(product_q[component][output_index][2])
-      );
-      assign second = compress(
-          first.sum, first.carry, SumBits'(product_q[component][output_index][3])
-      );
-      assign partial = compress(second.sum, second.carry, SumBits'(rounding_q));
-      assign total = prefix_add(partial);
+      assign total = prefix_add(product_q[component][output_index]);
       assign shifted = total >>> shift_q;
       assign overflow = shifted[SumBits-1:LANE_BITS-1] != '0 &&
           shifted[SumBits-1:LANE_BITS-1] != '1;

@@ -24,45 +24,42 @@ module fbd_chroma_up
   localparam int Components = 2;
   localparam int Samples = LANES / 2;
   localparam int CountBits = LINE_WIDTH_BITS + 1;
-  localparam int ProductBits = LANE_BITS + 9;
   localparam int SumBits = CHROMA_SUM_BITS;
-  localparam int RoundingBits = 15;
 
   typedef logic signed [LANE_BITS-1:0] sample_t;
-  typedef logic signed [ProductBits-1:0] product_t;
 
-  logic                                  advance;
-  logic                                  issue;
-  logic                                  issue_clk;
-  logic                                  multiply;
-  logic                                  product_clk;
-  logic       [LINE_WIDTH_BITS-1:0]      line_width;
+  logic                              advance;
+  logic                              issue;
+  logic                              issue_clk;
+  logic                              multiply;
+  logic                              product_clk;
+  logic        [LINE_WIDTH_BITS-1:0] line_width;
 
   // line position and filter state per component
-  logic       [      CountBits-1:0]      remaining_q          [Components];
-  logic       [      CountBits-1:0]      remaining;
-  sample_t    [        Samples-1:0]      incoming;
-  sample_t    [        Samples-1:0]      replicated;
-  sample_t                               edge_sample;
-  sample_t    [        Samples-1:0]      current              [Components];
-  sample_t    [        Samples-1:0]      previous             [Components];
-  sample_t                               tail                 [Components];
-  chroma_up_t                            coefficients_q;
-  sample_t    [        Samples+2:0]      line;
+  logic        [      CountBits-1:0] remaining_q          [Components];
+  logic        [      CountBits-1:0] remaining;
+  sample_t     [        Samples-1:0] incoming;
+  sample_t     [        Samples-1:0] replicated;
+  sample_t                           edge_sample;
+  sample_t     [        Samples-1:0] current              [Components];
+  sample_t     [        Samples-1:0] previous             [Components];
+  sample_t                           tail                 [Components];
+  chroma_up_t                        coefficients_q;
+  chroma_sum_t                       correction;
+  chroma_sum_t                       correction_q;
+  sample_t     [        Samples+2:0] line;
 
   // stages
-  logic                                  multiply_valid_q;
-  logic                                  sum_valid_q;
-  logic                                  multiply_component_q;
-  logic       [VREG_INDEX_BITS-1:0]      multiply_vd_q;
-  logic       [VREG_INDEX_BITS-1:0]      sum_vd_q;
-  logic       [                3:0]      shift_q;
-  logic       [   RoundingBits-1:0]      rounding_next;
-  logic       [   RoundingBits-1:0]      rounding_q;
-  sample_t    [        Samples-1:0]      even_next;
-  product_t   [        Samples-1:0][1:0] product_next;
-  sample_t    [        Samples-1:0]      even_q;
-  product_t   [        Samples-1:0][1:0] product_q;
+  logic                              multiply_valid_q;
+  logic                              sum_valid_q;
+  logic                              multiply_component_q;
+  logic        [VREG_INDEX_BITS-1:0] multiply_vd_q;
+  logic        [VREG_INDEX_BITS-1:0] sum_vd_q;
+  logic        [                3:0] shift_q;
+  sample_t     [        Samples-1:0] even_next;
+  carry_save_t [        Samples-1:0] product_next;
+  sample_t     [        Samples-1:0] even_q;
+  carry_save_t [        Samples-1:0] product_q;
 
   assign advance = !scalar_core_stall;
   assign issue   = pixel_up_issue_e && advance;
@@ -151,9 +148,19 @@ module fbd_chroma_up
       .gated_clk  (issue_clk)
   );
 
+  // The rounding value R and the constants that complete the product rows depend on the
+  // coefficients and the shift alone, so they are summed ahead of the issue register.
+  always_comb begin
+    correction = (host_pixel_chroma_up.shift == '0) ? '0 :
+        SumBits'(1) << (host_pixel_chroma_up.shift - 4'd1);
+    correction += product_correction(host_pixel_chroma_up.u0, $bits(host_pixel_chroma_up.u0));
+    correction += product_correction(host_pixel_chroma_up.u1, $bits(host_pixel_chroma_up.u1));
+  end
+
   always_ff @(posedge issue_clk) begin
     if (issue) begin
       coefficients_q <= host_pixel_chroma_up;
+      correction_q <= correction;
       multiply_component_q <= pixel_up_component_e;
       multiply_vd_q <= pixel_up_vd_e;
     end
@@ -178,20 +185,22 @@ module fbd_chroma_up
   for (genvar sample = 0; sample < Samples; sample ++) begin : g_multiply
     logic signed [LANE_BITS:0] inner;
     logic signed [LANE_BITS:0] outer;
-    product_t inner_product;
-    product_t outer_product;
+    chroma_rows_t rows;
 
     assign inner = (LANE_BITS + 1)'(line[sample+1]) + (LANE_BITS + 1)'(line[sample+2]);
     assign outer = (LANE_BITS + 1)'(line[sample]) + (LANE_BITS + 1)'(line[sample+3]);
-    assign inner_product = ProductBits'(inner) * ProductBits'(coefficients_q.u0);
-    assign outer_product = ProductBits'(outer) * ProductBits'(coefficients_q.u1);
+
+    // both products and the correction as one sum of rows, kept in carry-save form
+    assign rows = {
+      ((CHROMA_ROWS - 2 * CHROMA_COEF_BITS - 1) * SumBits)'(0),
+      correction_q,
+      product_rows(coefficients_q.u1, $bits(coefficients_q.u1), outer),
+      product_rows(coefficients_q.u0, $bits(coefficients_q.u0), inner)
+    };
 
     assign even_next[sample] = line[sample+1];
-    assign product_next[sample] = {outer_product, inner_product};
+    assign product_next[sample] = reduce_rows(rows);
   end
-
-  assign rounding_next = (coefficients_q.shift == '0) ? '0 :
-      RoundingBits'(1) << (coefficients_q.shift - 4'd1);
 
   // product group
   assign multiply = advance && multiply_valid_q;
@@ -209,21 +218,16 @@ module fbd_chroma_up
       product_q <= product_next;
       sum_vd_q <= multiply_vd_q;
       shift_q <= coefficients_q.shift;
-      rounding_q <= rounding_next;
     end
   end
 
   // sum, round, shift and clamp
   for (genvar sample = 0; sample < Samples; sample ++) begin : g_sum
-    carry_save_t               partial;
     logic signed [SumBits-1:0] total;
     logic signed [SumBits-1:0] shifted;
     logic                      overflow;
 
-    assign partial = compress(
-        SumBits'(product_q[sample][0]), SumBits'(product_q[sample][1]), SumBits'(rounding_q)
-    );
-    assign total = prefix_add(partial);
+    assign total = prefix_add(product_q[sample]);
     assign shifted = total >>> shift_q;
     assign overflow = shifted[SumBits-1:LANE_BITS-1] != '0 && shifted[SumBits-1:LANE_BITS-1] != '1;
     assign up_pixel_wdata[2*sample*LANE_BITS+:LANE_BITS] = even_q[sample];
