@@ -92,9 +92,10 @@ module fbd_gamma_tables
 
   // table copies, one macro set per copy and bank
   //
-  // The address is steered by the read, which is known early, rather than by the write, which
-  // waits for the shadow read check and would drive every address pin of the bank. A bank is never
-  // read and written in one cycle, and its address is not used while it is neither.
+  // The address and the write enable are steered by the read, which is known early, rather than by
+  // the write, which waits for the shadow read check and would drive every address and write pin
+  // of the bank. A bank is never read and written in one cycle, and neither is used while the bank
+  // is idle, so only the chip enable waits for the write.
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     assign bank_read[bank]  = gamma_tables_read && (gamma_tables_read_bank == 1'(bank));
     assign bank_write[bank] = row_write && (shadow_bank == 1'(bank));
@@ -111,7 +112,7 @@ module fbd_gamma_tables
       ) u_table (
           .clk  (clk),
           .ce   (bank_read[bank] || bank_write[bank]),
-          .we   (bank_write[bank]),
+          .we   (!bank_read[bank]),
           .addr (address),
           .wdata(host_pixel_gamma_wdata),
           .rdata(bank_rdata[bank][copy])
