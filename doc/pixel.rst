@@ -385,11 +385,12 @@ one cycle ahead.
 
 Clock rows run whether or not the core stalls. Issue rows count issue cycles. ``down`` and ``up`` capture the
 replicated word in the issue cycle, form the pre-added pairs and products in the next and the rounded,
-shifted and saturated sum in the third. The product cycle writes each product as one row per coefficient bit,
-with the sign bit of each row inverted rather than extended, and reduces the rows of a result and one correction
-row to a carry-save pair in a tree of 3:2 compressors. The correction row holds ``R`` and the constants that the
-inverted sign bits leave out. It depends only on the coefficients and the shift, so it is summed from
-``CHROMA_DOWN`` or ``CHROMA_UP`` and registered with them in the issue cycle. The sum cycle resolves the pair
-with one parallel-prefix adder, and clamps when bits 15 and up of the shifted sum are not all equal. Pack and
-unpack register the interleaved vector in the issue cycle. Every datapath register is enabled only by an
+shifted and saturated sum in the third. The product cycle writes each coefficient times each of its samples as
+one row per coefficient bit, without pre-adding the pairs, with the sign bit of each row inverted rather than
+extended. It reduces the rows of a result and one correction row to a carry-save pair in a tree of 3:2
+compressors and registers the pair as generate and propagate bits. The correction row holds ``R`` and the
+constants that the inverted sign bits leave out. It depends only on the coefficients and the shift, so it is
+summed from ``CHROMA_DOWN`` or ``CHROMA_UP`` and registered with them in the issue cycle. The sum cycle resolves
+the pair with a parallel-prefix carry network, and clamps when bits 15 and up of the shifted sum are not all
+equal. Pack and unpack register the interleaved vector in the issue cycle. Every datapath register is enabled only by an
 instruction in its stage, so an empty slot toggles none of them.

@@ -15,10 +15,10 @@ module fbd_pixel_checker
     localparam int DownIssueBits = 4 * LANES * LANE_BITS + 2 * DOWN_TAPS_HALF * LANE_BITS + $bits(
         chroma_down_t
     ) + CHROMA_SUM_BITS + VREG_INDEX_BITS,
-    localparam int DownProductBits = LANES * $bits(carry_save_t) + VREG_INDEX_BITS + 3,
+    localparam int DownProductBits = LANES * $bits(carry_pair_t) + VREG_INDEX_BITS + 3,
     localparam int UpIssueBits = $bits(chroma_up_t) + CHROMA_SUM_BITS + 1 + VREG_INDEX_BITS,
     localparam int UpProductBits = LANES / 2 * (LANE_BITS + $bits(
-        carry_save_t
+        carry_pair_t
     )) + VREG_INDEX_BITS + 4,
     localparam int UpFilterBits = (LANES + 1) * LANE_BITS,
     localparam int PackBits = LANES * LANE_BITS + VREG_INDEX_BITS
@@ -106,15 +106,15 @@ module fbd_pixel_checker
   assert_write_unstalled :
   assert property (@(posedge clk) disable iff (!rst_n) pixel_vector_write |-> !scalar_core_stall);
 
-  // The correction row is R plus, for every coefficient c of n bits, 2^(n-1) when c is negative
-  // less c read as unsigned times 2^16.
-  function automatic chroma_sum_t expected_correction(input int shift, input int coefficients[4],
-                                                      input int widths[4]);
+  // The correction row is R plus, for every product of a coefficient c of n bits, 2^(n-1) when c
+  // is negative less c read as unsigned times 2^16. Every pair coefficient has two products.
+  function automatic chroma_sum_t expected_correction(input int shift, input int coefficients[7],
+                                                      input int widths[7]);
     longint total;
     int     unsigned_value;
 
     total = (shift == 0) ? 0 : longint'(1) << (shift - 1);
-    for (int index = 0; index < 4; index++) begin
+    for (int index = 0; index < 7; index++) begin
       unsigned_value = coefficients[index] & ((1 << widths[index]) - 1);
       if (coefficients[index] < 0) begin
         total += longint'(1) << (widths[index] - 1);
@@ -131,18 +131,29 @@ module fbd_pixel_checker
       '{
           int'(down_coefficients.c0),
           int'(down_coefficients.c1),
+          int'(down_coefficients.c1),
           int'(down_coefficients.c2),
+          int'(down_coefficients.c2),
+          int'(down_coefficients.c3),
           int'(down_coefficients.c3)
       },
-      '{8, 7, 7, 7}
+      '{8, 7, 7, 7, 7, 7, 7}
   ));
 
   assert_up_correction :
   assert property (@(posedge clk) disable iff (!rst_n)
       up_multiply_valid |-> up_correction == expected_correction(
       int'(up_coefficients.shift),
-      '{int'(up_coefficients.u0), int'(up_coefficients.u1), 0, 0},
-      '{8, 8, 1, 1}
+      '{
+          int'(up_coefficients.u0),
+          int'(up_coefficients.u0),
+          int'(up_coefficients.u1),
+          int'(up_coefficients.u1),
+          0,
+          0,
+          0
+      },
+      '{8, 8, 8, 8, 1, 1, 1}
   ));
 
   // idle slot

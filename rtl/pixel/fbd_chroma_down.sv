@@ -26,39 +26,41 @@ module fbd_chroma_down
   localparam int Outputs = LANES / 2;
   localparam int CountBits = LINE_WIDTH_BITS + 1;
   localparam int SumBits = CHROMA_SUM_BITS;
+  localparam int TapBits = $bits(host_pixel_chroma_down.c1);
 
   typedef logic signed [LANE_BITS-1:0] sample_t;
 
-  logic                                            advance;
-  logic                                            issue;
-  logic                                            issue_clk;
-  logic                                            multiply;
-  logic                                            product_clk;
+  logic                                             advance;
+  logic                                             issue;
+  logic                                             issue_clk;
+  logic                                             multiply;
+  logic                                             product_clk;
 
   // line position
-  logic         [      CountBits-1:0]              remaining_q;
-  logic         [      CountBits-1:0]              remaining;
-  logic         [LINE_WIDTH_BITS-1:0]              line_width;
+  logic         [       CountBits-1:0]              remaining_q;
+  logic         [       CountBits-1:0]              remaining;
+  logic         [ LINE_WIDTH_BITS-1:0]              line_width;
 
   // filter state per component: the newest word, the word before it and the
   // last samples of the word before that
-  sample_t      [          LANES-1:0]              incoming         [Components];
-  sample_t      [          LANES-1:0]              replicated       [Components];
-  sample_t      [     Components-1:0][  LANES-1:0] current_q;
-  sample_t      [     Components-1:0][  LANES-1:0] previous_q;
-  sample_t      [     Components-1:0][   Half-1:0] tail_q;
-  chroma_down_t                                    coefficients_q;
-  chroma_sum_t                                     correction;
-  chroma_sum_t                                     correction_q;
+  sample_t      [           LANES-1:0]              incoming         [Components];
+  sample_t      [           LANES-1:0]              replicated       [Components];
+  sample_t      [      Components-1:0][  LANES-1:0] current_q;
+  sample_t      [      Components-1:0][  LANES-1:0] previous_q;
+  sample_t      [      Components-1:0][   Half-1:0] tail_q;
+  chroma_down_t                                     coefficients_q;
+  chroma_sum_t                                      correction;
+  chroma_sum_t                                      correction_q;
+  logic         [CHROMA_COEF_BITS-1:0]              tap_coefficient  [    Half:1];
 
   // stages
-  logic                                            multiply_valid_q;
-  logic                                            sum_valid_q;
-  logic         [VREG_INDEX_BITS-1:0]              multiply_vd_q;
-  logic         [VREG_INDEX_BITS-1:0]              sum_vd_q;
-  logic         [                2:0]              shift_q;
-  carry_save_t  [     Components-1:0][Outputs-1:0] product_next;
-  carry_save_t  [     Components-1:0][Outputs-1:0] product_q;
+  logic                                             multiply_valid_q;
+  logic                                             sum_valid_q;
+  logic         [ VREG_INDEX_BITS-1:0]              multiply_vd_q;
+  logic         [ VREG_INDEX_BITS-1:0]              sum_vd_q;
+  logic         [                 2:0]              shift_q;
+  carry_pair_t  [      Components-1:0][Outputs-1:0] product_next;
+  carry_pair_t  [      Components-1:0][Outputs-1:0] product_q;
 
   assign advance = !scalar_core_stall;
   assign issue   = pixel_down_issue_e && advance;
@@ -131,20 +133,21 @@ module fbd_chroma_down
   end
 
   // The rounding value R and the constants that complete the product rows depend on the
-  // coefficients and the shift alone, so they are summed ahead of the issue register.
+  // coefficients and the shift alone, so they are summed ahead of the issue register. Each pair
+  // coefficient has rows for both of its samples.
   always_comb begin
     correction = (host_pixel_chroma_down.shift == '0) ? '0 :
         SumBits'(1) << (host_pixel_chroma_down.shift - 3'd1);
     correction += product_correction(
         CHROMA_COEF_BITS'(host_pixel_chroma_down.c0), $bits(host_pixel_chroma_down.c0)
     );
-    correction += product_correction(
+    correction += 2 * product_correction(
         CHROMA_COEF_BITS'(host_pixel_chroma_down.c1), $bits(host_pixel_chroma_down.c1)
     );
-    correction += product_correction(
+    correction += 2 * product_correction(
         CHROMA_COEF_BITS'(host_pixel_chroma_down.c2), $bits(host_pixel_chroma_down.c2)
     );
-    correction += product_correction(
+    correction += 2 * product_correction(
         CHROMA_COEF_BITS'(host_pixel_chroma_down.c3), $bits(host_pixel_chroma_down.c3)
     );
   end
@@ -169,6 +172,10 @@ module fbd_chroma_down
   end
 
   // symmetric taps around the even samples of the previous word
+  assign tap_coefficient[1] = CHROMA_COEF_BITS'(coefficients_q.c1);
+  assign tap_coefficient[2] = CHROMA_COEF_BITS'(coefficients_q.c2);
+  assign tap_coefficient[3] = CHROMA_COEF_BITS'(coefficients_q.c3);
+
   for (genvar component = 0; component < Components; component++) begin : g_filter
     sample_t [LANES+2*Half-1:0] line;
 
@@ -177,37 +184,38 @@ module fbd_chroma_down
     for (genvar output_index = 0; output_index < Outputs; output_index++) begin : g_output
       localparam int Centre = 2 * output_index + Half;
 
-      logic signed   [LANE_BITS:0] pair        [Half:1];
-      product_rows_t               centre_rows;
-      product_rows_t               pair_rows   [Half:1];
-      chroma_rows_t                rows;
+      product_rows_t centre_rows;
+      product_rows_t left_rows   [Half:1];
+      product_rows_t right_rows  [Half:1];
+      chroma_rows_t  rows;
 
-      for (genvar tap = 1; tap <= Half; tap++) begin : g_pair
-        assign pair[tap] = (LANE_BITS + 1)'(line[Centre-tap]) + (LANE_BITS + 1)'(line[Centre+tap]);
+      // Each tap term is written out for both samples rather than for their pre-added pair, so
+      // that no carry chain comes ahead of the rows. The products and the correction are one
+      // sum of rows, kept in carry-save form.
+      assign centre_rows = product_rows(
+          coefficients_q.c0, $bits(coefficients_q.c0), CHROMA_SAMPLE_BITS'(line[Centre])
+      );
+
+      for (genvar tap = 1; tap <= Half; tap++) begin : g_tap
+        assign left_rows[tap] = product_rows(
+            tap_coefficient[tap], TapBits, CHROMA_SAMPLE_BITS'(line[Centre-tap])
+        );
+        assign right_rows[tap] = product_rows(
+            tap_coefficient[tap], TapBits, CHROMA_SAMPLE_BITS'(line[Centre+tap])
+        );
       end
 
-      // the products and the correction as one sum of rows, kept in carry-save form
-      assign centre_rows = product_rows(
-          coefficients_q.c0, $bits(coefficients_q.c0), (LANE_BITS + 1)'(line[Centre])
-      );
-      assign pair_rows[1] = product_rows(
-          CHROMA_COEF_BITS'(coefficients_q.c1), $bits(coefficients_q.c1), pair[1]
-      );
-      assign pair_rows[2] = product_rows(
-          CHROMA_COEF_BITS'(coefficients_q.c2), $bits(coefficients_q.c2), pair[2]
-      );
-      assign pair_rows[3] = product_rows(
-          CHROMA_COEF_BITS'(coefficients_q.c3), $bits(coefficients_q.c3), pair[3]
-      );
-      assign rows = {
-        (2 * SumBits)'(0),
-        correction_q,
-        pair_rows[3][6:0],
-        pair_rows[2][6:0],
-        pair_rows[1][6:0],
-        centre_rows
-      };
-      assign product_next[component][output_index] = reduce_rows(rows);
+      always_comb begin
+        rows = '0;
+        rows[CHROMA_COEF_BITS-1:0] = centre_rows;
+        for (int tap = 1; tap <= Half; tap++) begin
+          rows[CHROMA_COEF_BITS+2*TapBits*(tap-1)+:TapBits] = left_rows[tap][TapBits-1:0];
+          rows[CHROMA_COEF_BITS+2*TapBits*(tap-1)+TapBits+:TapBits] = right_rows[tap][TapBits-1:0];
+        end
+        rows[CHROMA_COEF_BITS+2*TapBits*Half] = correction_q;
+      end
+
+      assign product_next[component][output_index] = carry_pair(reduce_rows(rows));
     end
   end
 
@@ -236,7 +244,7 @@ module fbd_chroma_down
       logic signed [SumBits-1:0] shifted;
       logic                      overflow;
 
-      assign total = prefix_add(product_q[component][output_index]);
+      assign total = prefix_sum(product_q[component][output_index]);
       assign shifted = total >>> shift_q;
       assign overflow = shifted[SumBits-1:LANE_BITS-1] != '0 &&
           shifted[SumBits-1:LANE_BITS-1] != '1;

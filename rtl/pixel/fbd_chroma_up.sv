@@ -57,9 +57,9 @@ module fbd_chroma_up
   logic        [VREG_INDEX_BITS-1:0] sum_vd_q;
   logic        [                3:0] shift_q;
   sample_t     [        Samples-1:0] even_next;
-  carry_save_t [        Samples-1:0] product_next;
+  carry_pair_t [        Samples-1:0] product_next;
   sample_t     [        Samples-1:0] even_q;
-  carry_save_t [        Samples-1:0] product_q;
+  carry_pair_t [        Samples-1:0] product_q;
 
   assign advance = !scalar_core_stall;
   assign issue   = pixel_up_issue_e && advance;
@@ -149,12 +149,13 @@ module fbd_chroma_up
   );
 
   // The rounding value R and the constants that complete the product rows depend on the
-  // coefficients and the shift alone, so they are summed ahead of the issue register.
+  // coefficients and the shift alone, so they are summed ahead of the issue register. Each
+  // coefficient has rows for two samples.
   always_comb begin
     correction = (host_pixel_chroma_up.shift == '0) ? '0 :
         SumBits'(1) << (host_pixel_chroma_up.shift - 4'd1);
-    correction += product_correction(host_pixel_chroma_up.u0, $bits(host_pixel_chroma_up.u0));
-    correction += product_correction(host_pixel_chroma_up.u1, $bits(host_pixel_chroma_up.u1));
+    correction += 2 * product_correction(host_pixel_chroma_up.u0, $bits(host_pixel_chroma_up.u0));
+    correction += 2 * product_correction(host_pixel_chroma_up.u1, $bits(host_pixel_chroma_up.u1));
   end
 
   always_ff @(posedge issue_clk) begin
@@ -183,23 +184,26 @@ module fbd_chroma_up
   };
 
   for (genvar sample = 0; sample < Samples; sample ++) begin : g_multiply
-    logic signed [LANE_BITS:0] inner;
-    logic signed [LANE_BITS:0] outer;
     chroma_rows_t rows;
 
-    assign inner = (LANE_BITS + 1)'(line[sample+1]) + (LANE_BITS + 1)'(line[sample+2]);
-    assign outer = (LANE_BITS + 1)'(line[sample]) + (LANE_BITS + 1)'(line[sample+3]);
-
-    // both products and the correction as one sum of rows, kept in carry-save form
+    // Each term is written out for both samples rather than for their pre-added pair, so that no
+    // carry chain comes ahead of the rows. The products and the correction are one sum of rows,
+    // kept in carry-save form.
     assign rows = {
-      ((CHROMA_ROWS - 2 * CHROMA_COEF_BITS - 1) * SumBits)'(0),
+      ((CHROMA_ROWS - 4 * CHROMA_COEF_BITS - 1) * SumBits)'(0),
       correction_q,
-      product_rows(coefficients_q.u1, $bits(coefficients_q.u1), outer),
-      product_rows(coefficients_q.u0, $bits(coefficients_q.u0), inner)
+      product_rows(
+          coefficients_q.u1, $bits(coefficients_q.u1), CHROMA_SAMPLE_BITS'(line[sample+3])
+      ),
+      product_rows(coefficients_q.u1, $bits(coefficients_q.u1), CHROMA_SAMPLE_BITS'(line[sample])),
+      product_rows(
+          coefficients_q.u0, $bits(coefficients_q.u0), CHROMA_SAMPLE_BITS'(line[sample+2])
+      ),
+      product_rows(coefficients_q.u0, $bits(coefficients_q.u0), CHROMA_SAMPLE_BITS'(line[sample+1]))
     };
 
     assign even_next[sample] = line[sample+1];
-    assign product_next[sample] = reduce_rows(rows);
+    assign product_next[sample] = carry_pair(reduce_rows(rows));
   end
 
   // product group
@@ -227,7 +231,7 @@ module fbd_chroma_up
     logic signed [SumBits-1:0] shifted;
     logic                      overflow;
 
-    assign total = prefix_add(product_q[sample]);
+    assign total = prefix_sum(product_q[sample]);
     assign shifted = total >>> shift_q;
     assign overflow = shifted[SumBits-1:LANE_BITS-1] != '0 && shifted[SumBits-1:LANE_BITS-1] != '1;
     assign up_pixel_wdata[2*sample*LANE_BITS+:LANE_BITS] = even_q[sample];

@@ -19,11 +19,13 @@ package fbd_pixel_pkg;
   localparam int unsigned CHROMA_SUM_BITS = LANE_BITS + 12;
   localparam int unsigned CHROMA_COEF_BITS = 8;
   localparam int unsigned CHROMA_SAMPLE_BITS = LANE_BITS + 1;
-  localparam int unsigned CHROMA_ROWS = 32;
-  localparam int unsigned CHROMA_TREE_LEVELS = 8;
+  localparam int unsigned CHROMA_ROWS = 64;
+  localparam int unsigned CHROMA_TREE_LEVELS = 10;
 
   // rows left before each level of the carry-save tree
-  localparam int unsigned CHROMA_TREE_COUNTS[CHROMA_TREE_LEVELS] = '{32, 22, 15, 10, 7, 5, 4, 3};
+  localparam int unsigned CHROMA_TREE_COUNTS[CHROMA_TREE_LEVELS] = '{
+      64, 43, 29, 20, 14, 10, 7, 5, 4, 3
+  };
 
   typedef logic [CHROMA_SUM_BITS-1:0] chroma_sum_t;
   typedef chroma_sum_t [CHROMA_COEF_BITS-1:0] product_rows_t;
@@ -33,6 +35,12 @@ package fbd_pixel_pkg;
     chroma_sum_t sum;
     chroma_sum_t carry;
   } carry_save_t;
+
+  // a carry-save pair as the bits where both are set and where one is
+  typedef struct packed {
+    chroma_sum_t generate_bits;
+    chroma_sum_t propagate_bits;
+  } carry_pair_t;
 
   // table row: slope in the high half, base in the low half
   typedef struct packed {
@@ -126,17 +134,24 @@ package fbd_pixel_pkg;
     return {level_rows[0], level_rows[1]};
   endfunction
 
-  // The chroma sums resolve their carry-save pair with this parallel-prefix adder, because
-  // synthesis builds the + operator as a ripple of full adders, which does not fit ahead of the
-  // shift, the clamp and the vector register write.
-  function automatic chroma_sum_t prefix_add(input carry_save_t operands);
-    chroma_sum_t propagate;
+  function automatic carry_pair_t carry_pair(input carry_save_t operands);
+    carry_pair_t result;
+
+    result.generate_bits  = operands.sum & operands.carry;
+    result.propagate_bits = operands.sum ^ operands.carry;
+    return result;
+  endfunction
+
+  // The chroma sums are registered as generate and propagate bits and resolved by this
+  // parallel-prefix carry network. Synthesis would turn a sum of two registered operands back
+  // into a ripple of full adders, which does not fit ahead of the shift, the clamp and the
+  // vector register write.
+  function automatic chroma_sum_t prefix_sum(input carry_pair_t operands);
     chroma_sum_t group_propagate;
     chroma_sum_t group_generate;
 
-    propagate = operands.sum ^ operands.carry;
-    group_propagate = propagate;
-    group_generate = operands.sum & operands.carry;
+    group_propagate = operands.propagate_bits;
+    group_generate  = operands.generate_bits;
 
     for (int level = 0; level < $clog2(CHROMA_SUM_BITS); level++) begin
       for (int index = CHROMA_SUM_BITS - 1; index >= (1 << level); index--) begin
@@ -146,7 +161,7 @@ package fbd_pixel_pkg;
       end
     end
 
-    return propagate ^ {group_generate[CHROMA_SUM_BITS-2:0], 1'b0};
+    return operands.propagate_bits ^ {group_generate[CHROMA_SUM_BITS-2:0], 1'b0};
   endfunction
 
 endpackage
