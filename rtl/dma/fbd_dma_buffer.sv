@@ -114,13 +114,22 @@ module fbd_dma_buffer
   assign empty = ram_empty && !read_data_valid_q && !stage_valid;
 
   // credits, beats not yet held or reserved
+  //
+  // The pop settles late, behind the target's port ready, so both counts are formed ahead of it
+  // and the pop only picks one.
+  logic [CREDIT_BITS-1:0] credit_kept;
+  logic [CREDIT_BITS-1:0] credit_returned;
+
+  assign credit_kept = credit - CREDIT_BITS'(reserve);
+  assign credit_returned = credit + 1'b1 - CREDIT_BITS'(reserve);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit <= CREDIT_BITS'(BUFFER_DEPTH);
     end else if (clear) begin
       credit <= CREDIT_BITS'(BUFFER_DEPTH);
     end else begin
-      credit <= credit + CREDIT_BITS'(pop) - CREDIT_BITS'(reserve);
+      credit <= pop ? credit_returned : credit_kept;
     end
   end
 
