@@ -195,24 +195,24 @@ the write-port scoreboard that detects ``WRITE_CONFLICT``, the error priority, t
 sequencer. It issues the vector slot's instruction to ``fbd_vector`` only when the bundle issues and the vector
 instruction is a legal non-NOP, so ``fbd_vector`` never decodes errors.
 
-An out-of-range bundle is decoded like any other, and the range fault then clears every decoded effect.
-Register reads and immediates take the fetched bits, which keeps the fault off the register write-back path,
-and nothing read for a cleared bundle is kept. The register file selects its write data by port B, because the
-enable of port A depends on the address checks and settles late in E. The two ports never name one register
-in the same cycle, because the write scoreboard faults that case. The fetch redirect is qualified by the issue
-alone and not by the scalar slot's faults, which keeps the address checks off its path. The ``csrw`` write is
-qualified only by an eligible bundle (valid, running and not halted by the host) and the absence of a bound
-violation, and a ``pop`` by those, its own ready and the write scoreboard, which also keeps the other stalls off
-both. This is exact, because ``csrw``,
-branches and loops never raise a scalar fault, a ``csrw`` never stalls, and a ``pop`` stalls only on its own
-ready and faults only on a write conflict.
+An out-of-range bundle is decoded like any other, and the range fault then clears every decoded effect. Register
+reads and immediates take the fetched bits, which keeps the fault off the register write-back path, and nothing
+read for a cleared bundle is kept. The register file selects its write data by port B, because the enable of port A
+depends on the address checks and settles late in E. The two ports never name one register in the same cycle,
+because the write scoreboard faults that case. The fetch redirect is qualified by the issue alone and not by the
+scalar slot's faults, which keeps the address checks off its path. The ``csrw`` write is qualified only by an
+eligible bundle (valid, running and not halted by the host) and the absence of a bound violation, and a ``pop`` by
+those, its own ready and the write scoreboard, which also keeps the other stalls off both. This is exact, because
+``csrw``, branches and loops never raise a scalar fault, a ``csrw`` never stalls, and a ``pop`` stalls only on its
+own ready and faults only on a write conflict.
 
-Every add and compare between the register read and a write in E is a parallel-prefix adder, because a ripple
-of full adders does not fit the cycle after the read. The ALU shares one adder between add, subtract,
-set-less-than, min and max, and the branch compare has its own. The load-store port forms the stepped address,
-both modulo wraps and both region compares as one add each of ``ra`` to an offset that is prepared from the
-immediate and the region registers while the register is read. The three shifts share one right shifter, and a
-left shift runs on the bit-reversed operand.
+Every add and compare between the register read and a write in E is a parallel-prefix adder, because a ripple of
+full adders does not fit the cycle after the read. The ALU has four adders side by side, which add and subtract the
+register operand and the sign-extended immediate, so the decoded operation and the operand select only pick a
+result. The register difference also serves the branch compare, set-less-than unsigned, min and max. The load-store
+port forms the stepped address, both modulo wraps and both region compares as one add each of ``ra`` to an offset
+that is prepared from the immediate and the region registers while the register is read. The three shifts share one
+right shifter, and a left shift runs on the bit-reversed operand.
 
 .. list-table::
    :header-rows: 1

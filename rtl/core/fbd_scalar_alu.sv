@@ -14,8 +14,6 @@ module fbd_scalar_alu
 
   logic [SREG_BITS-1:0] operand_e;
   logic [          4:0] shift_e;
-  logic                 less_signed_e;
-  logic                 less_unsigned_e;
 
   always_comb begin
     unique case (operand_select_e)
@@ -28,17 +26,29 @@ module fbd_scalar_alu
 
   assign shift_e = operand_e[4:0];
 
-  // one adder for add, subtract and the compares
-  logic               subtract_e;
-  logic [SREG_BITS:0] adder_e;
+  // Adds and compares take the register and the sign-extended immediate straight, in four adders
+  // side by side, and the decoded operation only picks a result. This keeps the decode and the
+  // operand select off the carry chains. The branch shares the register difference. An add or
+  // compare with an immediate always has it sign extended, and min, max and sltu never take one.
+  logic [SREG_BITS-1:0] immediate_e;
+  logic [SREG_BITS-1:0] sum_register_e;
+  logic [SREG_BITS-1:0] sum_immediate_e;
+  logic [  SREG_BITS:0] difference_register_e;
+  logic [SREG_BITS-1:0] difference_immediate_e;
+  logic                 less_register_e;
+  logic                 less_immediate_e;
 
-  assign subtract_e = operation_e == ALU_SUB || operation_e == ALU_SLT || operation_e == ALU_SLTU
-      || operation_e == ALU_MIN || operation_e == ALU_MAX;
-  assign adder_e = prefix_add(ra_value_e, subtract_e ? ~operand_e : operand_e, subtract_e);
-  assign less_signed_e = less_signed(
-      ra_value_e[SREG_BITS-1], operand_e[SREG_BITS-1], adder_e[SREG_BITS-1]
+  assign immediate_e = {{(SREG_BITS - 16) {imm_e[15]}}, imm_e};
+  assign sum_register_e = SREG_BITS'(prefix_add(ra_value_e, rb_value_e, 1'b0));
+  assign sum_immediate_e = SREG_BITS'(prefix_add(ra_value_e, immediate_e, 1'b0));
+  assign difference_register_e = prefix_add(ra_value_e, ~rb_value_e, 1'b1);
+  assign difference_immediate_e = SREG_BITS'(prefix_add(ra_value_e, ~immediate_e, 1'b1));
+  assign less_register_e = less_signed(
+      ra_value_e[SREG_BITS-1], rb_value_e[SREG_BITS-1], difference_register_e[SREG_BITS-1]
   );
-  assign less_unsigned_e = !adder_e[SREG_BITS];
+  assign less_immediate_e = less_signed(
+      ra_value_e[SREG_BITS-1], immediate_e[SREG_BITS-1], difference_immediate_e[SREG_BITS-1]
+  );
 
   // one right shifter serves all three shifts, a left shift runs on the reversed operand
   logic                 shift_left_e;
@@ -64,50 +74,50 @@ module fbd_scalar_alu
     end
   end
 
-  // min and max
+  // min and max, which take a register operand
   logic                 keep_ra_e;
   logic [SREG_BITS-1:0] bound_e;
 
-  assign keep_ra_e = less_signed_e != (operation_e == ALU_MAX);
-  assign bound_e   = keep_ra_e ? ra_value_e : operand_e;
+  assign keep_ra_e = less_register_e != (operation_e == ALU_MAX);
+  assign bound_e   = keep_ra_e ? ra_value_e : rb_value_e;
 
   always_comb begin
     unique case (operation_e)
-      ALU_SUB:  alu_result_e = adder_e[SREG_BITS-1:0];
+      ALU_SUB:  alu_result_e = difference_register_e[SREG_BITS-1:0];
       ALU_AND:  alu_result_e = ra_value_e & operand_e;
       ALU_OR:   alu_result_e = ra_value_e | operand_e;
       ALU_XOR:  alu_result_e = ra_value_e ^ operand_e;
       ALU_SLL:  alu_result_e = shifted_e;
       ALU_SRL:  alu_result_e = shifted_e;
       ALU_SRA:  alu_result_e = shifted_e;
-      ALU_SLT:  alu_result_e = SREG_BITS'(less_signed_e);
-      ALU_SLTU: alu_result_e = SREG_BITS'(less_unsigned_e);
+      ALU_SLT: begin
+        alu_result_e = SREG_BITS'(
+            (operand_select_e == OPERAND_RB) ? less_register_e : less_immediate_e
+        );
+      end
+      ALU_SLTU: alu_result_e = SREG_BITS'(!difference_register_e[SREG_BITS]);
       ALU_MIN:  alu_result_e = bound_e;
       ALU_MAX:  alu_result_e = bound_e;
       ALU_PASS: alu_result_e = operand_e;
-      default:  alu_result_e = adder_e[SREG_BITS-1:0];
+      default: begin
+        alu_result_e = (operand_select_e == OPERAND_RB) ? sum_register_e : sum_immediate_e;
+      end
     endcase
   end
 
-  // branch compare uses rb directly so it stays off the operand mux
+  // branch compare
   logic branch_equal_e;
-  logic branch_less_e;
   logic branch_less_unsigned_e;
-  logic [SREG_BITS:0] branch_difference_e;
 
-  assign branch_difference_e = prefix_add(ra_value_e, ~rb_value_e, 1'b1);
   assign branch_equal_e = ra_value_e == rb_value_e;
-  assign branch_less_e = less_signed(
-      ra_value_e[SREG_BITS-1], rb_value_e[SREG_BITS-1], branch_difference_e[SREG_BITS-1]
-  );
-  assign branch_less_unsigned_e = !branch_difference_e[SREG_BITS];
+  assign branch_less_unsigned_e = !difference_register_e[SREG_BITS];
 
   always_comb begin
     unique case (condition_e)
       BRANCH_EQ:  branch_taken_e = branch_equal_e;
       BRANCH_NE:  branch_taken_e = !branch_equal_e;
-      BRANCH_LT:  branch_taken_e = branch_less_e;
-      BRANCH_GE:  branch_taken_e = !branch_less_e;
+      BRANCH_LT:  branch_taken_e = less_register_e;
+      BRANCH_GE:  branch_taken_e = !less_register_e;
       BRANCH_LTU: branch_taken_e = branch_less_unsigned_e;
       BRANCH_GEU: branch_taken_e = !branch_less_unsigned_e;
       default:    branch_taken_e = 1'b1;
