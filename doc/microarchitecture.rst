@@ -244,7 +244,7 @@ right shifter, and a left shift runs on the bit-reversed operand.
    * - ``scalar_host_csr_write``, ``scalar_host_csr_waddr``, ``scalar_host_csr_wdata``
      - out
      - 1, 12, 32
-     - ``csrw`` issuing in E, applied at the end of the cycle
+     - ``csrw`` issuing in E, applied at the end of the cycle, data zero unless a ``csrw`` is in E
    * - ``scalar_host_running``, ``scalar_host_halted``, ``scalar_host_waiting``
      - out
      - 1

@@ -415,7 +415,10 @@ module fbd_scalar
   assign scalar_host_csr_raddr = {bundle_e.scalar.imm[9:0], 2'b00};
   assign scalar_host_csr_write = eligible_e && !port_bound && scalar_decode_e.csrw;
   assign scalar_host_csr_waddr = {bundle_e.scalar.imm[9:0], 2'b00};
-  assign scalar_host_csr_wdata = ra_value_e;
+
+  // The write data is zero unless a csrw is in E. The host's register multiplexers are a large
+  // load, and gating them off the read keeps that load off every other use of ra.
+  assign scalar_host_csr_wdata = fetched_scalar_decode_e.csrw ? ra_value_e : '0;
 
   // branches and loops
   logic [LOOP_COUNT_BITS-1:0] loop_count_e;
