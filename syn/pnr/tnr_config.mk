@@ -25,7 +25,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export MACRO_PLACE_HALO = 2 2
+# With 2 um the router left spacing faults against the power pins of two motion
+# vector macros whose pin edge it could not reach, as in the core.
+export MACRO_PLACE_HALO = 5 5
 
 # the machine is shared with other jobs
 export NUM_CORES := $(shell cores=$$(nproc); echo $$((cores < 4 ? cores : 4)))
