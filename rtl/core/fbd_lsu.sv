@@ -86,7 +86,7 @@ module fbd_lsu
   assign address_e = scalar_decode_e.mem_offset ? sum_e : ra_value_e;
 
   // modulo wrap, compared signed so that a step below a region based at zero wraps up
-  assign mod_limit = mod_base + mod_size;
+  assign mod_limit = SREG_BITS'(prefix_add(mod_base, mod_size, 1'b0));
   assign down_offset_e = SREG_BITS'(prefix_add(offset_e, ~mod_size, 1'b1));
   assign up_offset_e = SREG_BITS'(prefix_add(offset_e, mod_size, 1'b0));
   assign limit_offset_e = SREG_BITS'(prefix_add(offset_e, ~mod_limit, 1'b1));
