@@ -395,7 +395,7 @@ module fbd_tnr_output
       .clear     (units_clear),
       .push_valid(read_fire && read_line_start),
       .push_ready(due_push_ready),
-      .push_data (arrival_time + set_delay_q),
+      .push_data (TIME_BITS'(fbd_pkg::prefix_add(arrival_time, set_delay_q, 1'b0))),
       .pop_valid (due_valid),
       .pop_ready (due_pop),
       .pop_data  (due_time),
