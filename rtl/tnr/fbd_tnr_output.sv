@@ -421,7 +421,7 @@ module fbd_tnr_output
     end else begin
       if (due_pop) begin
         armed_q <= 1'b1;
-        countdown_q <= due_time - time_q;
+        countdown_q <= TIME_BITS'(fbd_pkg::prefix_add(due_time, ~time_q, 1'b1));
       end else if (stream_first_load) begin
         armed_q <= 1'b0;
       end else if (armed_q && countdown_q > 0) begin
