@@ -1,4 +1,5 @@
 rtl/fbd_pkg.sv
+rtl/core/fbd_scalar_pkg.sv
 rtl/tnr/fbd_tnr_pkg.sv
 rtl/common/fbd_clock_gate.sv
 rtl/common/fbd_fifo.sv

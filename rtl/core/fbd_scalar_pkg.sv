@@ -80,6 +80,32 @@ package fbd_scalar_pkg;
     logic chroma;
   } pixel_decode_t;
 
+  // Adds and compares on the issue path use this parallel-prefix adder, because synthesis builds the
+  // + operator as a ripple of full adders, which is too slow after the register read.
+  function automatic logic [SREG_BITS:0] prefix_add(
+      input logic [SREG_BITS-1:0] left, input logic [SREG_BITS-1:0] right, input logic carry_in);
+    logic [SREG_BITS-1:0] propagate;
+    logic [SREG_BITS-1:0] group_propagate;
+    logic [SREG_BITS-1:0] group_generate;
+    logic [  SREG_BITS:0] carry;
+
+    propagate = left ^ right;
+    group_propagate = propagate;
+    group_generate = left & right;
+    group_generate[0] = group_generate[0] | (propagate[0] & carry_in);
+
+    for (int level = 0; level < $clog2(SREG_BITS); level++) begin
+      for (int index = SREG_BITS - 1; index >= (1 << level); index--) begin
+        group_generate[index] = group_generate[index]
+            | (group_propagate[index] & group_generate[index-(1<<level)]);
+        group_propagate[index] = group_propagate[index] & group_propagate[index-(1<<level)];
+      end
+    end
+
+    carry = {group_generate, carry_in};
+    return {carry[SREG_BITS], propagate ^ carry[SREG_BITS-1:0]};
+  endfunction
+
   // signed less-than from the difference left - right, taken modulo 2^SREG_BITS
   function automatic logic less_signed(input logic left_sign, input logic right_sign,
                                        input logic difference_sign);

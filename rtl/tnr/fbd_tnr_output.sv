@@ -395,7 +395,7 @@ module fbd_tnr_output
       .clear     (units_clear),
       .push_valid(read_fire && read_line_start),
       .push_ready(due_push_ready),
-      .push_data (TIME_BITS'(fbd_pkg::prefix_add(arrival_time, set_delay_q, 1'b0))),
+      .push_data (TIME_BITS'(fbd_scalar_pkg::prefix_add(arrival_time, set_delay_q, 1'b0))),
       .pop_valid (due_valid),
       .pop_ready (due_pop),
       .pop_data  (due_time),
@@ -421,7 +421,7 @@ module fbd_tnr_output
     end else begin
       if (due_pop) begin
         armed_q <= 1'b1;
-        countdown_q <= TIME_BITS'(fbd_pkg::prefix_add(due_time, ~time_q, 1'b1));
+        countdown_q <= TIME_BITS'(fbd_scalar_pkg::prefix_add(due_time, ~time_q, 1'b1));
       end else if (stream_first_load) begin
         armed_q <= 1'b0;
       end else if (armed_q && countdown_q > 0) begin
