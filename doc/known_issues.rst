@@ -12,18 +12,6 @@ Features not in this release
 
    * - Item
      - Effect in this release
-   * - Equivalence of the routed netlist (``make pnr``)
-     - Not passed. The layout of the whole block at the smallest build meets its criteria (every net routed, no
-       router violation, no negative slack at WC or BC at 2.778 ns with the core reset assertion timed, see the
-       README). The equivalence checker then ends undecided (exit 2) after about 16 minutes on a control hazard:
-       the system reset synchronizer's last stage has no partner of its own in the reference, where that stage
-       and its kept data copy hold the same function. The checker's option that drops this rule would leave
-       pulses on control nets unchecked, so it is not used. An earlier run on commit ``f91f0c0`` ended
-       ``NOT-EQUIVALENT`` at ``s_axis_tready`` with 619 registers left unpaired and a hint on the same stage, and
-       the synthesized netlist before layout also differed, which points at the pairing of synthesis and
-       reference rather than at the layout. Whether the difference comes from that pairing or from the design
-       is not decided. The full-size synthesized netlist of commit ``5ade142`` passes the reference line program
-       in simulation (``make netlist-sim``), which is not a proof.
    * - Lens distortion warp engine with bounded-latency fetch
      - Not built. It is the third block of the requirements, after the temporal denoiser, and this release holds
        no specification, RTL or test of it.
@@ -53,17 +41,35 @@ Targets
        ``LINE_CYCLES`` counts them up to the next ``wfl``, as the reference manual specifies. The test times
        that line from the trace instead.
    * - Timing at 2.778 ns at both corners
-     - Missed at full size by synthesis' own path timer after two rounds of RTL changes: ``make synth`` gives a
-       worst setup slack of -14.4 ps over 32 endpoints at the slow corner (ideal clocks, a lumped wire load per
-       sink scaled by the netlist's area, no wire delay, before any buffering). The failing paths run from the
-       chroma upsampler's shift register (``u_core/u_pixel/u_chroma_up.shift_q``) through its rounding constant
-       and a ripple of full adders into the vector register file. The first round closed the 624 failing
-       endpoints of the data memory (arbiter slots to the bank macros) and those of the gamma multiply, the
-       vector accumulate and the scalar write-back. The second closed those that then failed in the core's CSR
-       writes into the host registers, the scalar adders and the loop stack. OpenSTA on the same netlist (ideal clocks and reset nets, pin loads only, preset and clear arcs
-       on) gives +352.2 ps setup and +67.7 ps hold at the slow corner and +1,450.2 ps and +10.3 ps at the fast
-       corner, and the layout of the smallest build meets both corners after extraction, the core soft reset's
-       assertion included (``make pnr``, see the README).
+     - Missed at full size by synthesis' own path timer after three rounds of RTL changes: ``make synth`` on
+       commit ``ccb6e4c`` gives a worst setup slack of -82.3 ps over 34 endpoints at the slow corner (ideal
+       clocks, a lumped wire load per sink scaled by the netlist's area, no wire delay, before any buffering).
+       Seventeen endpoints are in the fetch unit's loop stack, on paths from the bundle in E through the scalar
+       slot's branch and loop decision, sixteen in the scalar register file and one in the DMA buffer's credit
+       count. The third round put the chroma sums into carry-save form with one prefix adder and a registered
+       rounding value, steered the gamma table addresses and write enables by the read, gave each coefficient
+       word its own enable, took the stall off the port V select, shortened the qualifiers of ``csrw`` and
+       ``pop``, gave the scalar ALU its own adders, gated the ``csrw`` write data, formed the DMA credit counts
+       ahead of the pop and built the modulo region limit from the prefix adder. A build of these changes
+       without the reset flop wrapper met at +57.6 ps. Adding the wrapper, which changes six flops, moved the
+       figure to -162.0 ps in the scalar register file, and the modulo limit change to -82.3 ps. The denoiser
+       misses too (``make synth``, the same commit): -27.8 ps over 34 endpoints, on paths from the fetch unit's
+       tile line register through the tile address into its tag store and ``m_axi_araddr``. It had met at
+       +47.6 ps on commit ``ef83fa9``, and the reset flop wrapper moved it to -86.1 ps on a ripple of full
+       adders into the output unit's due FIFO, which the prefix adder now replaces there and in the output
+       countdown. OpenSTA on the core's netlist (ideal clocks and reset nets, pin loads only, preset and clear arcs, recovery and
+       removal on) gives +483.5 ps setup and +31.8 ps hold at the slow corner and +1,362.8 ps and +8.1 ps at
+       the fast corner, and the layouts of both blocks meet both corners after extraction (``make pnr``, see
+       the README).
+   * - Layout of the temporal denoiser (``make pnr``)
+     - Missed after two attempts. On commit ``ccb6e4c`` the router left 313 violations after its last pass,
+       metal spacing and short faults between the motion unit's signal wires and the power pins at the pin edge
+       of its ``fakeregfile_128x64`` vector macros, and extraction then stopped on 72 faults, so neither timing
+       nor the equivalence check ran and ``make pnr`` fails on this block. With the 2 um macro halo an earlier
+       netlist left 670 such violations. With the 5 um halo the netlist of commit ``711d0ac`` routed with none
+       and met at WC (+403.1 ps setup, +22.6 ps hold) and BC (+768.4 ps, +5.7 ps), and its routed netlist was
+       proved equal to the RTL. The placement of those macros against the power grid decides the outcome, and no
+       setting that holds them off it has been tried.
    * - Dynamic power in blanking below 10% of active-line power
      - Not measured. ``make power`` now takes the activity from a run of the synthesized netlist itself
        (``refline_camera_rate``, 300-cycle windows in the active part and in the ``wfl`` wait of one line), and
@@ -188,10 +194,11 @@ Weaknesses
        input FIFO's ready flag make their k-induction proofs end undecided, not with a counterexample within the
        induction depth. ``make formal`` fails on them, but gives no trace to debug from.
    * - Synthesis' own timer between builds
-     - Over the two rounds of restructuring for synthesis' own path timer, the worst slack of one unit moved by
-       100 ps or more between builds whose RTL differed only in other units, and some builds left one gate
-       driving 43 gamma table macro pins with no buffer (down to -1,086 ps on those pins). The timer works on the
-       netlist before any buffering, so its figure for one path is known to within that swing only.
+     - The worst slack of one unit moves by 100 ps or more between builds whose RTL differs only in other
+       units. Over the third round the figure went from +57.6 ps to -162.0 ps when six reset flops became
+       instances of the reset flop wrapper, and earlier builds left one gate driving 43 gamma table macro pins
+       with no buffer (down to -1,086 ps on those pins). The timer works on the netlist before any buffering,
+       so its figure for one path is known to within that swing only.
    * - Reset assertion before placement
      - Before placement the synchronized reset nets are taken as ideal: the cell that drives each net gets no
        delay and no transition, because the nets are not buffered yet. The core reset assertion figure of ``make
@@ -205,11 +212,30 @@ Weaknesses
      - The scalar slot's adds and compares use a parallel-prefix adder written out in ``fbd_scalar_pkg``,
        because the synthesis tool in use builds the ``+`` operator there as a ripple of full adders. Another
        tool may not need it.
-   * - Kept copy of the reset synchronizer
-     - The host and the data memory read the core reset as data from a copy of the synchronizer's last stage, so
-       that the unbuffered reset net does not reach the DMA credit path. The copy carries a ``keep`` attribute,
-       the only synthesis attribute in the RTL, and its effect was checked with the synthesis tool in use only.
-       The system reset synchronizer carries an unread copy too.
+   * - Reset flops placed by hand
+     - The stages of both reset synchronizers, the synchronizer's data copy and the core reset request
+       register are instances of ``fbd_reset_flop``, whose synthesis view is the kit's ``DFFASRHQNx1`` with
+       an inverter behind its ``QN``. Every asynchronous flip-flop of the kit stores the complement of its
+       ``D`` input, and the equivalence checker finds no partner for an inferred register of that kind that
+       drives clear pins. The wrapper's two views are proved equal before each block's equivalence check
+       (``make pnr``), in one direction only. A new register that drives reset pins must use the wrapper, and
+       another kit needs a synthesis view of its own.
+   * - Equivalence job settings
+     - The routed netlists are proved against the RTL with registers free rather than paired, in one direction
+       (each power-up of the netlist acts as one of the RTL), against a word-level reference, and with an
+       unknown value of the reference free to take any value where its findings name one (reads past the end of
+       an array, such as the denoiser's 24-entry assembly RAM). Without that last setting the core's
+       synthesized netlist still passed, and the denoiser's ended undecided after 1,008 s. The checker's pass line states that its control rule is a best-effort
+       guard and gives no clock-crossing sign-off.
+   * - Limit repair after detailed routing
+     - The repairs of global routing work on estimated wires and leave some nets over the slew limit after
+       extraction (about 40 on the core's estimate), which the layout's own step after detailed routing
+       repairs for up to three rounds. A floorplan that needs more rounds ends with the violators in the final
+       report, which fails.
+   * - Hold buffers
+     - The clock tree's insertion delay of about 600 ps against a minimum input delay of 139 ps makes every
+       path from an input port a hold path, and the layouts insert about 15,000 hold buffers in the core and
+       more in the denoiser.
    * - Netlist test checks the ports only
      - On the synthesized netlist, ``refline_camera_rate`` compares the output beats, ``CAUSE``, ``ERROR_PC``, the
        final ``LINE_CYCLES`` and the pixels, but not the issued bundles, register writes, load latencies,
@@ -255,10 +281,6 @@ figures, failing tests and weaknesses.
    * - Sustained input rate
      - The input bursts at one beat a cycle within lines in many tests, but no figure of the sustained rate
        against read latency is measured.
-   * - Layout
-     - The denoiser has been synthesized and timed at full size (``make tnr-synth``) but not laid out, so the clock
-       target after layout and the routed netlist's equivalence are not checked. The smallest hold margin before
-       layout is +3.7 ps at the fast corner, on the output unit's vector RAM write data.
    * - Cut frame at a soft reset
      - The tests check the drain rules, the held ``m_axis`` beat and the accesses right after a soft reset, but not
        that the cut frame ends exactly at the beat on offer.
