@@ -117,6 +117,11 @@ module fbd_fetch_checker
   assert_push_level_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) loop_push |-> loop_push_level < 2'(LOOP_LEVELS));
 
+  // The loop stack writes a push on top of the stack after the fetch step and ignores the
+  // branch pops, which is only right while no bundle pushes and redirects at once.
+  assert_push_without_redirect :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_push_request |-> !redirect);
+
   // pipeline state
   assert_stopped_empty :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -113,9 +113,11 @@ module fbd_loop_stack
   assign push_fault = push_request && (overflow || nest);
   assign push_cause = overflow ? CAUSE_LOOP_OVERFLOW : CAUSE_LOOP_NEST;
 
+  // A push and a redirect never come from one bundle, so a push goes on top of the stack after the
+  // fetch step. This keeps the branch compare off the entry write.
   assign push_enable = fetch_advance && push_request && !push_fault;
-  assign push_level = LevelBits'(redirect_depth);
-  assign depth_next = push_enable ? redirect_depth + 1'b1 : redirect_depth;
+  assign push_level = LevelBits'(step_depth);
+  assign depth_next = push_enable ? step_depth + 1'b1 : redirect_depth;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
