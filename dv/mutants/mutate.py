@@ -68,7 +68,7 @@ UNITS = {
     ),
     "tnr_fetch": (
         "fbd_tnr_fetch",
-        "rtl/tnr/lint_waivers.vlt dv/tnr/unit/cache/lint_waivers.vlt rtl/tnr/fbd_tnr_pkg.sv",
+        "rtl/tnr/lint_waivers.vlt dv/tnr/unit/cache/lint_waivers.vlt rtl/tnr/fbd_tnr_pkg.sv rtl/core/fbd_scalar_pkg.sv",
         "rtl/tnr/fbd_tnr_fetch*.sv",
     ),
     "tnr_cache": (
@@ -88,7 +88,7 @@ UNITS = {
     ),
     "tnr_output": (
         "fbd_tnr_output",
-        "rtl/tnr/lint_waivers.vlt dv/tnr/unit/cache/lint_waivers.vlt rtl/tnr/fbd_tnr_pkg.sv",
+        "rtl/tnr/lint_waivers.vlt dv/tnr/unit/cache/lint_waivers.vlt rtl/tnr/fbd_tnr_pkg.sv rtl/core/fbd_scalar_pkg.sv",
         "rtl/tnr/fbd_tnr_output*.sv",
     ),
     "tnr_host": (

@@ -591,8 +591,9 @@ module fbd_tnr_fetch
 
   always_comb begin
     if (tile_wins) begin
-      ar_address = tile_column_address_q + ar_line_offset;
-      ar_length  = tile_last_column ? frame_last_length : '1;
+      ar_address =
+          AXI_ADDR_BITS'(fbd_scalar_pkg::prefix_add(tile_column_address_q, ar_line_offset, 1'b0));
+      ar_length = tile_last_column ? frame_last_length : '1;
     end else begin
       ar_address = vector_burst_address_q;
       ar_length  = vector_last_burst ? frame_last_column[BeatBits-1:0] : '1;
