@@ -40,11 +40,12 @@ export PRE_RESIZE_TCL = $(PNR_CONFIG_DIR)/data_pins_only.tcl
 export PRE_CTS_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
 
-# limits repaired again on extracted wires after detailed routing
+# limits and hold repaired again on extracted wires after detailed routing
 export POST_DETAIL_ROUTE_TCL = $(PNR_CONFIG_DIR)/routed_repair.tcl
 
-# Hold is repaired with 30 ps to spare, because extraction after detailed
-# routing put paths from macro outputs up to 24 ps below the global route estimate.
+# Hold is repaired with 30 ps to spare on the global routes, because extraction
+# after detailed routing puts paths from macro outputs up to about 30 ps below
+# their estimate. The routed repair mends what is still left.
 export HOLD_SLACK_MARGIN = 30
 
 # slack per corner, wiring and area for the report, with the core soft reset

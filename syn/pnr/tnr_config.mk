@@ -42,7 +42,7 @@ export PRE_RESIZE_TCL = $(PNR_CONFIG_DIR)/data_pins_only.tcl
 export PRE_CTS_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_CONFIG_DIR)/reset_arcs.tcl
 
-# limits repaired again on extracted wires, as in the core's layout
+# limits and hold repaired again on extracted wires, as in the core's layout
 export POST_DETAIL_ROUTE_TCL = $(PNR_CONFIG_DIR)/routed_repair.tcl
 
 # Hold is repaired with 30 ps to spare, as in the core's layout, because
