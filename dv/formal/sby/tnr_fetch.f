@@ -1,3 +1,5 @@
+fbd_pkg.sv
+fbd_scalar_pkg.sv
 fbd_tnr_pkg.sv
 fbd_fifo.sv
 fbd_clock_gate_open.sv

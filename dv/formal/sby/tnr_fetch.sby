@@ -36,6 +36,8 @@ route: cutpoint w:u_fetch.ar_address
 
 [files]
 tnr_fetch.f
+../../../rtl/fbd_pkg.sv
+../../../rtl/core/fbd_scalar_pkg.sv
 ../../../rtl/tnr/fbd_tnr_pkg.sv
 ../../../rtl/common/fbd_fifo.sv
 fbd_clock_gate_open.sv
