@@ -27,6 +27,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 5 5
 
+# register file pins reached on M4 alone
+export POST_PDN_TCL = $(PNR_CONFIG_DIR)/macro_pin_access.tcl
+
 # the machine is shared with other jobs
 export NUM_CORES := $(shell cores=$$(nproc); echo $$((cores < 4 ? cores : 4)))
 

@@ -25,9 +25,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-# With 2 um the router left spacing faults against the power pins of two motion
-# vector macros whose pin edge it could not reach, as in the core.
+# as in the core's layout
 export MACRO_PLACE_HALO = 5 5
+
+# register file pins reached on M4 alone
+export POST_PDN_TCL = $(PNR_CONFIG_DIR)/macro_pin_access.tcl
 
 # the machine is shared with other jobs
 export NUM_CORES := $(shell cores=$$(nproc); echo $$((cores < 4 ? cores : 4)))
