@@ -41,35 +41,19 @@ Targets
        ``LINE_CYCLES`` counts them up to the next ``wfl``, as the reference manual specifies. The test times
        that line from the trace instead.
    * - Timing at 2.778 ns at both corners
-     - Missed at full size by synthesis' own path timer after three rounds of RTL changes: ``make synth`` on
-       commit ``ccb6e4c`` gives a worst setup slack of -82.3 ps over 34 endpoints at the slow corner (ideal
-       clocks, a lumped wire load per sink scaled by the netlist's area, no wire delay, before any buffering).
-       Seventeen endpoints are in the fetch unit's loop stack, on paths from the bundle in E through the scalar
-       slot's branch and loop decision, sixteen in the scalar register file and one in the DMA buffer's credit
-       count. The third round put the chroma sums into carry-save form with one prefix adder and a registered
-       rounding value, steered the gamma table addresses and write enables by the read, gave each coefficient
-       word its own enable, took the stall off the port V select, shortened the qualifiers of ``csrw`` and
-       ``pop``, gave the scalar ALU its own adders, gated the ``csrw`` write data, formed the DMA credit counts
-       ahead of the pop and built the modulo region limit from the prefix adder. A build of these changes
-       without the reset flop wrapper met at +57.6 ps. Adding the wrapper, which changes six flops, moved the
-       figure to -162.0 ps in the scalar register file, and the modulo limit change to -82.3 ps. The denoiser
-       misses too (``make synth``, the same commit): -27.8 ps over 34 endpoints, on paths from the fetch unit's
-       tile line register through the tile address into its tag store and ``m_axi_araddr``. It had met at
-       +47.6 ps on commit ``ef83fa9``, and the reset flop wrapper moved it to -86.1 ps on a ripple of full
-       adders into the output unit's due FIFO, which the prefix adder now replaces there and in the output
-       countdown. OpenSTA on the core's netlist (ideal clocks and reset nets, pin loads only, preset and clear arcs, recovery and
-       removal on) gives +483.5 ps setup and +31.8 ps hold at the slow corner and +1,362.8 ps and +8.1 ps at
-       the fast corner, and the layouts of both blocks meet both corners after extraction (``make pnr``, see
-       the README).
+     - Met at full size by both timers of ``make synth``. Synthesis' own path timer (ideal clocks, a lumped
+       wire load per sink scaled by the netlist's area, no wire delay, before any buffering) gives a worst
+       setup slack of +36.2 ps for the core, in bits 29 to 31 of the scalar register file behind the ALU's
+       register add, and +161.6 ps for the denoiser. OpenSTA on the core's netlist (ideal clocks and reset
+       nets, pin loads only, preset and clear arcs, recovery and removal on) gives +507.7 ps setup and
+       +31.8 ps hold at the slow corner and +1,429.8 ps and +8.1 ps at the fast corner, and the layouts of both
+       blocks meet both corners after extraction (``make pnr``, see the README). The core's margin under
+       synthesis' own timer is small against the swing between builds listed under Weaknesses.
    * - Layout of the temporal denoiser (``make pnr``)
-     - Missed after two attempts. On commit ``ccb6e4c`` the router left 313 violations after its last pass,
-       metal spacing and short faults between the motion unit's signal wires and the power pins at the pin edge
-       of its ``fakeregfile_128x64`` vector macros, and extraction then stopped on 72 faults, so neither timing
-       nor the equivalence check ran and ``make pnr`` fails on this block. With the 2 um macro halo an earlier
-       netlist left 670 such violations. With the 5 um halo the netlist of commit ``711d0ac`` routed with none
-       and met at WC (+403.1 ps setup, +22.6 ps hold) and BC (+768.4 ps, +5.7 ps), and its routed netlist was
-       proved equal to the RTL. The placement of those macros against the power grid decides the outcome, and no
-       setting that holds them off it has been tried.
+     - Met at full size: every net routed, no router violation, and both corners met after extraction (see the
+       README). The router had left spacing faults at the pin edge of the motion unit's
+       ``fakeregfile_128x64`` row RAM macros whenever the macro placer put an M5 track across their pin
+       column. Both layouts now block M5 over that column, as ``syn/README.rst`` describes.
    * - Dynamic power in blanking below 10% of active-line power
      - Not measured. ``make power`` now takes the activity from a run of the synthesized netlist itself
        (``refline_camera_rate``, 300-cycle windows in the active part and in the ``wfl`` wait of one line), and
@@ -148,9 +132,9 @@ Weaknesses
      - A DMA drain ends one cycle after its last response, because the engine's busy and drain flags are
        registered. The DMA chapter states the cycle.
    * - Mutants
-     - ``make mutants-ci`` runs in CI on 45 rows, of which 42 are killed. Row 38 is proved equivalent by eqy (``sat``, induction depth 5), and
-       rows 6 and 32 survive under their written waivers, because each changes only a reset value that the
-       reference manual leaves undefined.
+     - ``make mutants-ci`` runs in CI on 58 rows, of which 53 are killed. Rows 38, 53 and 56 are proved
+       equivalent by eqy (``sat``, induction depth 5), and rows 6 and 32 survive under their written waivers,
+       because each changes only a reset value that the reference manual leaves undefined.
    * - Waived cover point
      - The ``BOUND`` bin of the error-cause covergroup is never hit, because the arbiter answers every access
        within its bound and no program can raise ``BOUND`` on this design. ``error_bound`` checks that no
@@ -198,7 +182,11 @@ Weaknesses
        units. Over the third round the figure went from +57.6 ps to -162.0 ps when six reset flops became
        instances of the reset flop wrapper, and earlier builds left one gate driving 43 gamma table macro pins
        with no buffer (down to -1,086 ps on those pins). The timer works on the netlist before any buffering,
-       so its figure for one path is known to within that swing only.
+       so its figure for one path is known to within that swing only. Synthesis optimizes against its own layout estimate, which
+       times wires by placement, and builds the prefix adders as ripples wherever that estimate shows time. A
+       build with the ALU's register add split into a carry-select form raised the scalar slot to +160.6 ps,
+       but moved the unchanged DMA credit path (``u_dma/u_buffer.credit``) from +210.7 ps to -10.6 ps, so that
+       change was not taken.
    * - Reset assertion before placement
      - Before placement the synchronized reset nets are taken as ideal: the cell that drives each net gets no
        delay and no transition, because the nets are not buffered yet. The core reset assertion figure of ``make
@@ -229,8 +217,9 @@ Weaknesses
        guard and gives no clock-crossing sign-off.
    * - Limit repair after detailed routing
      - The repairs of global routing work on estimated wires and leave some nets over the slew limit after
-       extraction (about 40 on the core's estimate), which the layout's own step after detailed routing
-       repairs for up to three rounds. A floorplan that needs more rounds ends with the violators in the final
+       extraction (about 40 on the core's estimate), and hold paths from macro outputs up to about 30 ps below
+       their estimate. The layout's own step after detailed routing repairs both on extracted wires for up to
+       three rounds. A floorplan that needs more rounds ends with the violators or the hold miss in the final
        report, which fails.
    * - Hold buffers
      - The clock tree's insertion delay of about 600 ps against a minimum input delay of 139 ps makes every

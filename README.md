@@ -106,12 +106,12 @@ Every figure names the command that measured it. `make test` runs each of the te
 | Cover points (the corner cases of both blocks, opcodes, error causes, loop pushes and exits) | 274 cover points, 273 hit, 1 waived with its reason | `make coverage` |
 | Formal proofs | 25 of 25 proved: the core's 18 unbounded (abc pdr, or k-induction at depth 4), the temporal denoiser's 4 unbounded and 3 bounded at depths 10, 14 and 18 | `make formal` |
 | Mutant table (deliberate test bugs in copies of the RTL) | 58 rows across the core's nine units and the temporal denoiser's seven: 53 killed, 3 proved equivalent (eqy), 2 survived under written waivers | `make mutants-ci` |
-| Full size at the slow corner, synthesis' own path timer (ideal clocks, a lumped wire load per sink scaled by the netlist's area, no wire delay, no buffering yet) | missed: -82.3 ps worst setup slack over 34 endpoints at 2.778 ns, in the loop stack, the scalar register file and the DMA credit count (see known issues) | `make synth` |
-| Full size at the slow corner, OpenSTA (ideal clocks and reset nets, pin loads only, no wire load, preset and clear arcs, recovery and removal on) | +483.5 ps setup and +31.8 ps hold at 2.778 ns, met | `make synth` |
-| Full size at the fast corner, OpenSTA as above | +1,362.8 ps setup and +8.1 ps hold, met | `make synth` |
-| Core soft reset assertion at full size, OpenSTA as above | +483.5 ps setup and +169.2 ps hold at the slow corner, +1,654.5 ps and +80.9 ps at the fast corner, met | `make synth` |
-| Core stall path at the slow corner, OpenSTA as above | +832.7 ps (30.0% of the period left), on a path from the core reset request through the clear arcs | `make synth` |
-| Cells, registers, area and clock gates at full size | 527,799 cells, 68,895 registers, 172,713 um2, 144 clock gates | `make synth` |
+| Full size at the slow corner, synthesis' own path timer (ideal clocks, a lumped wire load per sink scaled by the netlist's area, no wire delay, no buffering yet) | +36.2 ps worst setup slack at 2.778 ns, met, in the scalar register file behind the ALU's register add (see known issues) | `make synth` |
+| Full size at the slow corner, OpenSTA (ideal clocks and reset nets, pin loads only, no wire load, preset and clear arcs, recovery and removal on) | +507.7 ps setup and +31.8 ps hold at 2.778 ns, met | `make synth` |
+| Full size at the fast corner, OpenSTA as above | +1,429.8 ps setup and +8.1 ps hold, met | `make synth` |
+| Core soft reset assertion at full size, OpenSTA as above | +507.7 ps setup and +169.1 ps hold at the slow corner, +1,663.9 ps and +80.9 ps at the fast corner, met | `make synth` |
+| Core stall path at the slow corner, OpenSTA as above | +622.0 ps (22.4% of the period left), on a path from the core reset request through the clear arcs | `make synth` |
+| Cells, registers, area and clock gates at full size | 526,700 cells, 68,895 registers, 172,607 um2, 144 clock gates | `make synth` |
 | Reference line program on the synthesized full-size netlist (`refline_camera_rate`, seed 1) | passed: 28,788 cycles, 6 lines, every pixel and output beat as in the RTL test (commit `ccb6e4c`, netlist built by the second simulator) | `make netlist-sim` (run by `make pnr`) |
 | Full-size netlist from unknown register values in the second simulator | passed: every valid, ready, `irq` and status output known in the 64 cycles after 16 cycles of reset (commit `ccb6e4c`) | `make netlist-sim` (run by `make pnr`) |
 | Dynamic power in blanking against the active line (target below 10%) | not measured: OpenSTA annotated every pin from the netlist run but `report_power` gave no figure within 30 minutes (commit `f91f0c0`, see known issues) | `make power` |
@@ -133,16 +133,16 @@ Worst slow-corner setup slack per unit, from `make synth` (OpenSTA with the sett
 
 | Unit | Cells | Clock gates | Setup slack at SS (ps) |
 | --- | --- | --- | --- |
-| fetch | 2,893 | 0 | +677.8 |
-| scalar | 9,488 | 16 | +549.0 |
-| vector | 267,986 | 45 | +557.4 |
-| window | 33,106 | 8 | +796.4 |
-| pixel | 144,194 | 18 | +483.5 |
-| host | 19,524 | 0 | +827.5 |
-| stream in | 29,139 | 48 | +974.0 |
-| stream out | 8,923 | 0 | +870.6 |
-| data memory | 7,041 | 9 | +655.1 |
-| DMA | 5,440 | 0 | +752.6 |
+| fetch | 2,882 | 0 | +927.5 |
+| scalar | 9,667 | 16 | +664.1 |
+| vector | 267,213 | 45 | +622.0 |
+| window | 33,093 | 8 | +916.1 |
+| pixel | 143,876 | 18 | +507.6 |
+| host | 19,484 | 0 | +870.4 |
+| stream in | 29,244 | 48 | +898.5 |
+| stream out | 8,714 | 0 | +949.8 |
+| data memory | 7,043 | 9 | +656.5 |
+| DMA | 5,414 | 0 | +886.7 |
 
 The synthesis and timing figures come from the tools named in `tools/README.rst`, before placement, where no net
 is buffered yet. OpenSTA takes the clock and the synchronized reset nets as ideal and loads every net with its
@@ -221,15 +221,14 @@ Every figure names the command that measured it. The figures were measured on th
 | Luma PSNR gain after 8 frames, static scene, noise sigma 8 (target at least 6 dB) | 7.33 dB | `make tnr-targets` |
 | Luma PSNR gain after 8 frames, pan of (3, 1) (target at least 4 dB) | 5.76 dB, with 99.4% of textured blocks on the true vector from the fourth frame (target 90%) | `make tnr-targets` |
 | Line and branch coverage of the denoiser's seven units | 100% of lines (1,938) and 100% of branches (719) after written exclusions, 50 cover points all hit | `make coverage` |
-| Full size (`MAX_LINE` 4096, `RANGE_Y` 4) at the slow corner, OpenSTA (ideal clocks and reset nets, pin loads only, no wire load, preset and clear arcs, recovery and removal on) | +558.8 ps setup and +36.7 ps hold at 2.778 ns, met | `make tnr-synth` |
-| Full size at the fast corner, OpenSTA as above | +1,036.9 ps setup and +3.7 ps hold, met | `make tnr-synth` |
-| Full size at the slow corner, synthesis' own path timer (ideal clocks, a lumped wire load per sink scaled by the netlist's area, no wire delay) | missed: -27.8 ps over 34 endpoints, on the fetch unit's tile address into its tag store and `m_axi_araddr` (see known issues) | `make tnr-synth` |
-| Cells, registers, area and clock gates at full size | 160,460 cells, 34,150 registers, 174,596 um2, 72 clock gates | `make tnr-synth` |
+| Full size (`MAX_LINE` 4096, `RANGE_Y` 4) at the slow corner, OpenSTA (ideal clocks and reset nets, pin loads only, no wire load, preset and clear arcs, recovery and removal on) | +781.5 ps setup and +36.7 ps hold at 2.778 ns, met | `make tnr-synth` |
+| Full size at the fast corner, OpenSTA as above | +1,033.0 ps setup and +0.4 ps hold, met | `make tnr-synth` |
+| Full size at the slow corner, synthesis' own path timer (ideal clocks, a lumped wire load per sink scaled by the netlist's area, no wire delay) | +161.6 ps worst setup slack, met | `make tnr-synth` |
+| Cells, registers, area and clock gates at full size | 160,710 cells, 34,150 registers, 174,650 um2, 72 clock gates | `make tnr-synth` |
 | Layout of the whole block at full size | missed: the router left 313 violations after its last pass, spacing faults at the pin edge of the motion vector macros, so no extraction, timing or equivalence check followed (commit `ccb6e4c`, see known issues) | `make pnr` |
 | `moving_object` (six 192 by 32 frames, seed 1) on the synthesized full-size netlist | passed: 16,391 cycles, output beats, memory and status as in the model (commit `ccb6e4c`) | `make tnr-netlist-sim` (run by `make pnr`) |
 | Full-size netlist from unknown register values | passed: all 13 handshake and interrupt outputs unknown before reset and known in the 256 cycles after 16 cycles of reset (commit `ccb6e4c`) | `make tnr-netlist-sim` (run by `make pnr`) |
 
-The synthesis figures come from `make synth` on commit `ccb6e4c`, whose denoiser RTL is that of this commit.
 `tools/tnr_synth.rst` gives the figures per unit of an earlier run.
 
 ## Documents
