@@ -29,11 +29,9 @@ reads each stored line once per pass.
 
 This is release 1.0 of the core, `fbd_top`. Every unit of the architecture is built and tested at the top level, and the
 figures below were measured on the RTL of this commit, except where a row names an earlier commit. The
-release misses two sign-off items of the core, the power target and the slow corner at full size under
-synthesis' own timer, which are listed with their best figures in `doc/known_issues.rst`. The layout, the
-equivalence proof of the routed netlist and both netlist simulations pass (`make pnr` on commit `ccb6e4c`). The
-last commit after that run moves one adder function between packages and changes no logic, and no layout was
-run on it. The temporal denoiser, `fbd_tnr_top`, is built whole and
+release misses one sign-off item of the core, the power target, which is listed with its best figure in
+`doc/known_issues.rst`. Both blocks meet timing at full size under both timers of `make synth`, and both layouts,
+the equivalence proofs of both routed netlists and both netlist simulations pass (`make pnr`). The temporal denoiser, `fbd_tnr_top`, is built whole and
 tested at its top level, and is described in its own section below.
 
 ## Features
@@ -102,7 +100,7 @@ Every figure names the command that measured it. `make test` runs each of the te
 | Longest data-memory waits under random arbiter traffic (core vector load, store, atomic) | 6, 5 and 11 cycles against bounds of 7, 6 and 18 | `dv/unit/dmem/run.sh` (`make test`) |
 | Gamma error over every 12-bit input, BT.709 OETF | 0.8174 LSB (limit 1) | `python3 dv/py/gamma_accuracy.py` (run by `make test` through `unit_pixel`) |
 | Gamma error over every 12-bit input, power 1/2.4 | 0.7015 LSB (limit 1) | as above |
-| Line and branch coverage of the RTL of both blocks | 100% of lines (4,368) and 99.8% of branches (1,898 of 1,900), with the written exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
+| Line and branch coverage of the RTL of both blocks | 100% of lines (4,377) and 99.8% of branches (1,908 of 1,910), with the written exclusions of `dv/coverage/exclusions.txt` | `make coverage` |
 | Cover points (the corner cases of both blocks, opcodes, error causes, loop pushes and exits) | 274 cover points, 273 hit, 1 waived with its reason | `make coverage` |
 | Formal proofs | 25 of 25 proved: the core's 18 unbounded (abc pdr, or k-induction at depth 4), the temporal denoiser's 4 unbounded and 3 bounded at depths 10, 14 and 18 | `make formal` |
 | Mutant table (deliberate test bugs in copies of the RTL) | 58 rows across the core's nine units and the temporal denoiser's seven: 53 killed, 3 proved equivalent (eqy), 2 survived under written waivers | `make mutants-ci` |
@@ -112,11 +110,11 @@ Every figure names the command that measured it. `make test` runs each of the te
 | Core soft reset assertion at full size, OpenSTA as above | +507.7 ps setup and +169.1 ps hold at the slow corner, +1,663.9 ps and +80.9 ps at the fast corner, met | `make synth` |
 | Core stall path at the slow corner, OpenSTA as above | +622.0 ps (22.4% of the period left), on a path from the core reset request through the clear arcs | `make synth` |
 | Cells, registers, area and clock gates at full size | 526,700 cells, 68,895 registers, 172,607 um2, 144 clock gates | `make synth` |
-| Reference line program on the synthesized full-size netlist (`refline_camera_rate`, seed 1) | passed: 28,788 cycles, 6 lines, every pixel and output beat as in the RTL test (commit `ccb6e4c`, netlist built by the second simulator) | `make netlist-sim` (run by `make pnr`) |
-| Full-size netlist from unknown register values in the second simulator | passed: every valid, ready, `irq` and status output known in the 64 cycles after 16 cycles of reset (commit `ccb6e4c`) | `make netlist-sim` (run by `make pnr`) |
+| Reference line program on the synthesized full-size netlist (`refline_camera_rate`, seed 1) | passed: 28,788 cycles, 6 lines, every pixel and output beat as in the RTL test (netlist built by the second simulator) | `make netlist-sim` (run by `make pnr`) |
+| Full-size netlist from unknown register values in the second simulator | passed: every valid, ready, `irq` and status output known in the 64 cycles after 16 cycles of reset | `make netlist-sim` (run by `make pnr`) |
 | Dynamic power in blanking against the active line (target below 10%) | not measured: OpenSTA annotated every pin from the netlist run but `report_power` gave no figure within 30 minutes (commit `f91f0c0`, see known issues) | `make power` |
-| Layout of the whole block at `LANES=16`, `WIN_ROWS=3`, `MAX_LINE=2048`, timed by the layout's own timer on extracted wires with propagated clocks and the preset and clear arcs on | every net routed (383,007), no router violation, no slew, load or fanout limit violation, worst slack at WC +167.6 ps setup and +65.5 ps hold, at BC +1,166.0 ps setup and +26.2 ps hold at 2.778 ns, 21 minutes | `make pnr` |
-| Core soft reset assertion in that layout, same timer | +209.8 ps setup and +222.6 ps hold at WC, +1,198.0 ps setup and +104.6 ps hold at BC, met, through a reset tree of 3 to 25 levels | `make pnr` |
+| Layout of the whole block at `LANES=16`, `WIN_ROWS=3`, `MAX_LINE=2048`, timed by the layout's own timer on extracted wires with propagated clocks and the preset and clear arcs on | every net routed (380,559), no router violation, no slew, load or fanout limit violation, worst slack at WC +394.7 ps setup and +46.7 ps hold, at BC +1,263.0 ps setup and +28.4 ps hold at 2.778 ns, 9 minutes | `make pnr` |
+| Core soft reset assertion in that layout, same timer | +394.7 ps setup and +203.0 ps hold at WC, +1,263.0 ps setup and +97.3 ps hold at BC, met, through a reset tree of 1 to 14 levels | `make pnr` |
 | Equivalence of the routed netlist with the RTL | passed (exit 0), with registers free and compared in one direction and the settings listed in the known issues | `make pnr` |
 
 The formal proofs run at small sizes: the FIFO at a depth of four, the window at 16 and 32 lanes with three rows
@@ -220,14 +218,14 @@ Every figure names the command that measured it. The figures were measured on th
 | Memory traffic per frame | every reference line and motion field row read once and written once | `make tnr-targets` |
 | Luma PSNR gain after 8 frames, static scene, noise sigma 8 (target at least 6 dB) | 7.33 dB | `make tnr-targets` |
 | Luma PSNR gain after 8 frames, pan of (3, 1) (target at least 4 dB) | 5.76 dB, with 99.4% of textured blocks on the true vector from the fourth frame (target 90%) | `make tnr-targets` |
-| Line and branch coverage of the denoiser's seven units | 100% of lines (1,938) and 100% of branches (719) after written exclusions, 50 cover points all hit | `make coverage` |
+| Line and branch coverage of the denoiser's seven units | 100% of lines (1,939) and 100% of branches (719) after written exclusions, 50 cover points all hit | `make coverage` |
 | Full size (`MAX_LINE` 4096, `RANGE_Y` 4) at the slow corner, OpenSTA (ideal clocks and reset nets, pin loads only, no wire load, preset and clear arcs, recovery and removal on) | +781.5 ps setup and +36.7 ps hold at 2.778 ns, met | `make tnr-synth` |
 | Full size at the fast corner, OpenSTA as above | +1,033.0 ps setup and +0.4 ps hold, met | `make tnr-synth` |
 | Full size at the slow corner, synthesis' own path timer (ideal clocks, a lumped wire load per sink scaled by the netlist's area, no wire delay) | +161.6 ps worst setup slack, met | `make tnr-synth` |
 | Cells, registers, area and clock gates at full size | 160,710 cells, 34,150 registers, 174,650 um2, 72 clock gates | `make tnr-synth` |
-| Layout of the whole block at full size | missed: the router left 313 violations after its last pass, spacing faults at the pin edge of the motion vector macros, so no extraction, timing or equivalence check followed (commit `ccb6e4c`, see known issues) | `make pnr` |
-| `moving_object` (six 192 by 32 frames, seed 1) on the synthesized full-size netlist | passed: 16,391 cycles, output beats, memory and status as in the model (commit `ccb6e4c`) | `make tnr-netlist-sim` (run by `make pnr`) |
-| Full-size netlist from unknown register values | passed: all 13 handshake and interrupt outputs unknown before reset and known in the 256 cycles after 16 cycles of reset (commit `ccb6e4c`) | `make tnr-netlist-sim` (run by `make pnr`) |
+| Layout of the whole block at full size | every net routed (259,737), no router violation, no slew, load or fanout limit violation, worst slack at WC +170.3 ps setup and +51.2 ps hold, at BC +692.8 ps setup and +10.2 ps hold at 2.778 ns, and the routed netlist proved equal to the RTL | `make pnr` |
+| `moving_object` (six 192 by 32 frames, seed 1) on the synthesized full-size netlist | passed: 16,391 cycles, output beats, memory and status as in the model | `make tnr-netlist-sim` (run by `make pnr`) |
+| Full-size netlist from unknown register values | passed: all 13 handshake and interrupt outputs unknown before reset and known in the 256 cycles after 16 cycles of reset | `make tnr-netlist-sim` (run by `make pnr`) |
 
 `tools/tnr_synth.rst` gives the figures per unit of an earlier run.
 
